@@ -1,0 +1,692 @@
+Fuchu-CDU interface
+===================
+
+Fuchu-CDU (``fc_cdu``) takes time-ordered singles from up to 32 detector links, pairs them in a
+prompt and a delayed coincidence window, and writes list-mode records and histogram counts to
+memory through one AXI4 manager. It is configured over APB4 and raises one level interrupt. This
+page gives everything that can be seen at the ports and registers. The arithmetic inside the
+pipeline is given in :doc:`processing`.
+
+Ports
+-----
+
+Every port is synchronous to ``clk_i`` (425 MHz nominal). There is one reset and no clock
+crossing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk_i``
+     - in
+     - 1
+     - clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous active-low reset, released inside the block through a two-stage synchronizer
+   * - ``link_tvalid_i``
+     - in
+     - NumLinks
+     - AXI4-Stream ``tvalid`` per link
+   * - ``link_tready_o``
+     - out
+     - NumLinks
+     - AXI4-Stream ``tready`` per link, a register
+   * - ``link_tdata_i``
+     - in
+     - NumLinks x 64
+     - AXI4-Stream ``tdata`` per link, link ``n`` in bits ``64n+63:64n``
+   * - ``apb_psel_i``, ``apb_penable_i``, ``apb_pwrite_i``
+     - in
+     - 1
+     - APB4 control
+   * - ``apb_paddr_i``
+     - in
+     - 16
+     - byte address, bits 1:0 ignored
+   * - ``apb_pwdata_i``, ``apb_prdata_o``
+     - in, out
+     - 32
+     - APB4 data
+   * - ``apb_pstrb_i``
+     - in
+     - 4
+     - byte strobes, honoured on read-write registers
+   * - ``apb_pprot_i``
+     - in
+     - 3
+     - ignored
+   * - ``apb_pready_o``, ``apb_pslverr_o``
+     - out
+     - 1
+     - APB4 response
+   * - ``axi_aw*``, ``axi_w*``, ``axi_b*``, ``axi_ar*``, ``axi_r*``
+     - 
+     - 
+     - AXI4 manager: 6-bit IDs, 40-bit addresses, 256-bit data, 32-bit strobes
+   * - ``irq_o``
+     - out
+     - 1
+     - level interrupt, the OR of the enabled pending sources
+
+Build parameters
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - default
+     - meaning
+   * - ``NumLinks``
+     - 32
+     - links (a power of two from 2 to 32). Other values exist only for layout at reduced size.
+   * - ``HistEn``
+     - 1
+     - histogrammer present. With 0 the AXI read channel is idle (``arvalid`` low, ``rready``
+       high) and the histogram enables of the banks have no effect.
+   * - ``DelayedEn``
+     - 1
+     - delayed window present. With 0 no delayed event is ever produced.
+
+Reset
+~~~~~
+
+While ``rst_ni`` is low, and until the synchronized reset is released two clock edges after
+``rst_ni`` rises, every ``link_tready_o`` is low, ``apb_pready_o`` is low, and ``axi_awvalid_o``,
+``axi_wvalid_o`` and ``axi_arvalid_o`` are low. An APB access that is in progress while the
+internal reset is still asserted waits with ``apb_pready_o`` low and completes normally once it is
+released. ``link_tready_o`` rises in the first cycle after the release. Reset clears every
+register to the value in the register map, clears every counter, pointer, queue and pending switch,
+and disables every link. Table contents are not reset, so software reloads the calibration tables
+after a reset. AXI transactions outstanding at reset are abandoned, and the memory interconnect
+must be reset with the block.
+
+Links
+-----
+
+Each link carries one detector module, and the module numbers of a link's crystals equal the link
+number. A beat is accepted when ``tvalid`` and ``tready`` are both high. ``tready`` is low only
+while the link's 128-entry singles FIFO is full or the block is in reset. A disabled link accepts
+every beat and discards it.
+
+.. list-table:: Beat formats
+   :header-rows: 1
+
+   * - kind
+     - bits 63:62
+     - other fields
+   * - single
+     - ``00``
+     - 61 pile-up flag, 60 reserved, 59:48 raw energy, 47:37 local crystal index, 36:0 timestamp
+       bits 36:0
+   * - heartbeat
+     - ``01``
+     - 61:48 reserved (zero), 47:0 module time
+   * - reserved
+     - ``1x``
+     - dropped and counted as a format error
+
+Times are 48-bit counts of 15.625 ps (64 per ns) and are compared modulo 2^48 by the sign of their
+48-bit difference. A module must send a heartbeat when its link starts and at least once every
+64 ns of module time, and a heartbeat at time h promises that every later beat on the link has a
+time of at least h. Links may lag each other by up to the skew bound S (register ``SKEW``, 2 us
+by default).
+
+The local crystal index holds the ring in bits 9:4 and the transaxial offset in bits 3:0. The
+global crystal index is ``link * 1024 + local``. A local index with bit 10 set is dropped and counted
+as a bad crystal.
+
+Time extension and drops on arrival
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each link keeps the full time P of its previous beat that passed the order check, and a time
+reference flag. Every accepted beat of an enabled link is handled as follows, and the first rule
+that applies decides its outcome.
+
+#. A beat with a reserved kind is dropped as a format error.
+#. A heartbeat at h sets the time reference and P = h if the link has no time reference. Otherwise a
+   heartbeat with h before P is dropped as out of order, and any other heartbeat sets P = h. A
+   heartbeat is never stored.
+#. A single on a link without a time reference is dropped as having no reference.
+#. A single's 37-bit difference ``d = (low - P[36:0]) mod 2^37`` is read as a signed number. A
+   negative d means the single is out of order. It is dropped and P is left unchanged. Otherwise the
+   single's time is ``P + d`` and P takes that time.
+#. A single whose local index has bit 10 set is dropped as a bad crystal.
+#. A single whose time is before the link's floor is dropped as late.
+#. Any other single is written to the link's FIFO and counted as accepted.
+
+A link loses its time reference when P lags M (below) by more than 2^36 LSB, because its next single
+could no longer be extended correctly. Its singles are then dropped as having no reference until its
+next heartbeat.
+
+M is the latest P over the enabled links. When a link's FIFO is empty, the link offers the merge
+the watermark ``max(P, M - S)`` and commits that value as its floor, so a silent link stops holding
+the merge back once it lags M by S. A single is never accepted below a watermark its link has
+already offered. In any cycle in which no enabled link accepts a beat and at least one enabled link
+holds ``tvalid`` high against a low ``tready``, M advances by 150 LSB (just under one clock period),
+so a silent link cannot hold the merge while every live link's FIFO is full.
+
+Tests of late singles keep their lateness clear of the band in which the outcome depends on cycle
+timing (M and the floors lag the arrivals by a few tens of cycles).
+
+Link enable
+~~~~~~~~~~~
+
+Disabling a link discards the singles in its FIFO (counted in its loss counter) and removes it from
+the merge and from M. Enabling a link clears its time reference and, once M has settled (at most 64
+cycles later), sets its floor to M, so no single of the link can be released behind singles that the
+merge has already passed. Until then its beats are discarded. Singles then need the link's next
+heartbeat.
+
+Configuration registers
+-----------------------
+
+Registers are 32 bits wide at word addresses. Accesses complete without wait states, except a read of
+``TABLE_DATA_LO``, which waits up to four cycles. An access to an unmapped address, a write to a
+read-only register and every refused access below complete with ``apb_pslverr_o`` high and have no
+effect. Reserved bits read as zero.
+
+.. list-table:: Global registers
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4643_0001
+     - block identifier and version
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - build
+     - 7:0 NumLinks, 8 HistEn, 9 DelayedEn
+   * - 0x008
+     - ``LINK_ENABLE``
+     - RW
+     - 0
+     - bit n enables link n
+   * - 0x00C
+     - ``SKEW``
+     - RW
+     - 128000
+     - 19:0 skew bound S in LSB
+   * - 0x010
+     - ``FLUSH``
+     - RW
+     - 64
+     - 15:0 list-mode flush time in cycles (0 is taken as 1)
+   * - 0x014
+     - ``HIST_AGE``
+     - RW
+     - 43
+     - 15:0 histogram write-back age in cycles (0 is taken as 1)
+   * - 0x018
+     - ``STATUS``
+     - RO
+     - 0
+     - 0 active epoch, 1 active table bank, 2 switch armed (not yet fired), 3 switch busy (armed
+       or fired, not yet done), 4 last switch was late
+   * - 0x020
+     - ``SWITCH_TIME_LO``
+     - RW
+     - 0
+     - switch time T bits 31:0
+   * - 0x024
+     - ``SWITCH_TIME_HI``
+     - RW
+     - 0
+     - 15:0 switch time T bits 47:32
+   * - 0x028
+     - ``SWITCH_NUMBER``
+     - RW
+     - 0
+     - 11:0 frame or gate number written into the markers of the next switch
+   * - 0x02C
+     - ``SWITCH_ARM``
+     - WO
+     - 
+     - a write arms a switch at T with flags 0 table swap, 1 new frame, 2 gate. Refused while busy.
+   * - 0x030
+     - ``CUT_TIME_LO``
+     - RO
+     - 0
+     - effective cut time of the last fired switch, bits 31:0
+   * - 0x034
+     - ``CUT_TIME_HI``
+     - RO
+     - 0
+     - 15:0 effective cut time bits 47:32
+   * - 0x040
+     - ``RING_BASE_LO``
+     - RW
+     - 0
+     - 31:5 ring base address bits 31:5 (bits 4:0 read as zero)
+   * - 0x044
+     - ``RING_BASE_HI``
+     - RW
+     - 0
+     - 7:0 ring base address bits 39:32
+   * - 0x048
+     - ``RING_SIZE``
+     - RW
+     - 0
+     - 31:5 ring size in bytes, a multiple of 32 of at least 64. A write clears both ring pointers.
+   * - 0x04C
+     - ``RING_WRITE``
+     - RO
+     - 0
+     - 31 lap, 30:0 byte offset of the next record slot, published after the B responses
+   * - 0x050
+     - ``RING_READ``
+     - RW
+     - 0
+     - 31 lap, 30:3 byte offset of the next record software will read
+   * - 0x054
+     - ``RING_LEVEL``
+     - RW
+     - 0
+     - 30:3 ring level threshold in bytes (0 disables the level interrupt)
+   * - 0x060
+     - ``TABLE_ADDR``
+     - RW
+     - 0
+     - 14:0 crystal index, 15 bank select (0 inactive bank, 1 active bank)
+   * - 0x064
+     - ``TABLE_DATA_LO``
+     - RW
+     - 0
+     - entry bits 31:0
+   * - 0x068
+     - ``TABLE_DATA_HI``
+     - RW
+     - 0
+     - entry bits 63:32
+   * - 0x080
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - ``IRQ_RAW & IRQ_ENABLE``; writing one to a bit clears that bit of ``IRQ_RAW``
+   * - 0x084
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - one bit per source
+   * - 0x088
+     - ``IRQ_RAW``
+     - RO
+     - 0
+     - sticky source bits, set whatever the enable
+   * - 0x090
+     - ``ERROR_ADDR_LO``
+     - RO
+     - 0
+     - address bits 31:0 of the last AXI error response
+   * - 0x094
+     - ``ERROR_ADDR_HI``
+     - RO
+     - 0
+     - 7:0 address bits 39:32
+   * - 0x098
+     - ``ERROR_INFO``
+     - RO
+     - 0
+     - 5:0 ID, 9:8 response, 12 read channel
+   * - 0x0FC
+     - ``SNAPSHOT``
+     - WO
+     - 
+     - a write copies every counter into its snapshot register in one cycle
+   * - 0x100 + 4i
+     - ``COUNT[i]``
+     - RO
+     - 0
+     - snapshot of global counter i (table below)
+   * - 0x200 + 4n
+     - ``LINK_SINGLES[n]``
+     - RO
+     - 0
+     - snapshot of singles accepted on link n
+   * - 0x300 + 4n
+     - ``LINK_LOSS[n]``
+     - RO
+     - 0
+     - snapshot of singles lost on link n (format, no reference, bad crystal, late, out of order,
+       discarded at disable)
+
+Writes to ``LINK_ENABLE`` take effect in the next cycle. ``RING_BASE_*`` and ``RING_SIZE`` must
+only be written while every link is disabled and list mode is idle.
+
+Per-epoch banks
+~~~~~~~~~~~~~~~
+
+The settings that can change during a scan are held in two banks. The active bank serves the current
+epoch and can be read at 0x2000. The shadow bank is read and written at 0x1000. Writes to the shadow
+bank are refused from arming until the switch is done. Writes to the active bank window are
+accepted only while every link is disabled and no switch is busy, and are otherwise refused. This
+lets software set up the first epoch after reset. Both banks reset to the values below. When a switch
+is done, the new active bank is copied into the other bank, so the shadow starts as the current
+settings.
+
+.. list-table:: Bank registers (offset from 0x1000 or 0x2000)
+   :header-rows: 1
+
+   * - offset
+     - name
+     - reset
+     - fields
+   * - 0x000
+     - ``WINDOW``
+     - 256
+     - 9:0 prompt window W in LSB, 64 to 512
+   * - 0x004
+     - ``DELAY``
+     - 6400
+     - 16:0 delay D in LSB, at least W and at most 64000
+   * - 0x008
+     - ``CONTROL``
+     - 0x300
+     - 1:0 multiples policy (0 take all, 1 kill all, 2 highest energy), 4 pile-up reject,
+       8 list-mode prompts, 9 list-mode delayeds, 10 histogram prompts, 11 histogram delayeds
+   * - 0x00C
+     - ``RADIAL``
+     - 128
+     - 8:0 half the number of radial bins h, 1 to 256
+   * - 0x010
+     - ``TOF_HALF``
+     - 0
+     - 11:0 TOF half range in LSB
+   * - 0x014
+     - ``TOF_RECIP``
+     - 0
+     - 15:0 reciprocal of the TOF bin width, 2^16 / width in LSB
+   * - 0x018
+     - ``TOF_BINS``
+     - 1
+     - 5:0 TOF bins, 1 to 32 (0 is taken as 1)
+   * - 0x020, 0x024
+     - ``HIST_PROMPT_BASE``
+     - 0
+     - prompt histogram byte address, bits 31:0 then 7:0 for bits 39:32
+   * - 0x028, 0x02C
+     - ``HIST_DELAYED_BASE``
+     - 0
+     - delayed histogram byte address, as above
+   * - 0x030
+     - ``STRIDE_PLANE``
+     - 0
+     - bins per plane
+   * - 0x034
+     - ``STRIDE_VIEW``
+     - 0
+     - bins per view
+   * - 0x038
+     - ``STRIDE_RADIAL``
+     - 0
+     - bins per radial bin
+   * - 0x100 + 4r
+     - ``FOV[r]``
+     - all ones
+     - bit c accepts module pair (r, c), r the lower module number
+   * - 0x200 + 4k
+     - ``SPAN[k]``
+     - 0x8000_0000
+     - ring difference k - 63: 31 valid, 20:16 segment, 12:0 signed plane base
+
+Calibration table access
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The calibration table has one 64-bit entry per global crystal index in each of two banks. It is
+reached through ``TABLE_ADDR`` and the two data registers. A write of ``TABLE_DATA_LO`` holds the low
+word. A write of ``TABLE_DATA_HI`` writes the entry ``{HI, LO}`` to the addressed bank and crystal,
+then increments the crystal index. A read of ``TABLE_DATA_LO`` reads the entry, returns its low word
+and holds its high word, and a read of ``TABLE_DATA_HI`` returns the held word and increments the
+crystal index. A crystal index beyond ``NumLinks * 1024 - 1`` is refused.
+
+The pipeline reads only the active table bank, and APB normally reaches only the inactive one, so
+the two never meet on one bank. Data accesses to the inactive bank are refused from arming until the
+switch is done, because a table-swap switch makes it active. Data accesses to the active bank
+(``TABLE_ADDR`` bit 15 set) are accepted only while every link is disabled and no switch is busy.
+
+.. list-table:: Calibration entry
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 8:0
+     - signed time offset in LSB (within 4 ns)
+   * - 22:9
+     - energy gain, unsigned with 12 fraction bits
+   * - 32:23
+     - signed energy offset in calibrated energy units
+   * - 44:33
+     - lower energy window bound on calibrated energy
+   * - 56:45
+     - upper energy window bound on calibrated energy
+   * - 57
+     - dead crystal
+   * - 63:58
+     - reserved
+
+Epoch switch
+~~~~~~~~~~~~
+
+Software loads the shadow bank and, for a table swap, the inactive table bank, writes
+``SWITCH_TIME_*`` and ``SWITCH_NUMBER``, and writes ``SWITCH_ARM``. The switch fires at the first
+single, or merge watermark, whose raw time is at or above T. From then on every single gets the new
+epoch tag and uses the new bank and, with a table swap, the other table bank. Every single whose raw
+time is before T uses the old settings. A coincidence uses the settings of the epoch of the single
+that opened its window.
+
+If a single at or above T has already been calibrated when the switch is armed, the switch fires at
+once, ``STATUS`` bit 4 and the late-arm interrupt are set, and the effective cut time is the raw-time
+watermark of the calibration stage at that moment. Otherwise the effective cut time is T. The
+effective cut time is shown in ``CUT_TIME_*`` and written into the markers.
+
+The switch is done when list mode has written the markers of the switch and the histogrammer has
+drained the old frame (both described below). ``STATUS`` bit 3 then falls, the switch-done interrupt
+is raised, and the new bank is copied into the shadow bank. Arming again before that is refused.
+
+Interrupts
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - source
+     - set when
+   * - 0
+     - switch done
+     - a switch is done
+   * - 1
+     - frame done
+     - the histogrammer has written every increment of a closed frame
+   * - 2
+     - late arm
+     - a switch was armed with T already passed
+   * - 3
+     - ring level
+     - the published ring content reaches ``RING_LEVEL``
+   * - 4
+     - ring full
+     - an event record is dropped because the ring is full
+   * - 5
+     - marker lost
+     - a beat holding a marker received an error response
+   * - 6
+     - AXI error
+     - any error response (SLVERR or DECERR)
+   * - 7
+     - link error
+     - any single or beat is dropped at a link
+
+Counters
+~~~~~~~~
+
+Counters are 32 bits and wrap. A write to ``SNAPSHOT`` copies all of them at once, and the count
+registers read the copies. An event counted in the same cycle as the snapshot is not in that
+snapshot and appears in the next. Two events in one cycle that belong to one counter are both
+counted.
+
+.. list-table:: Global counters
+   :header-rows: 1
+
+   * - i
+     - counts
+   * - 0
+     - beats with a reserved kind
+   * - 1
+     - singles without a time reference
+   * - 2
+     - bad crystal indexes
+   * - 3
+     - late singles
+   * - 4
+     - out-of-order beats
+   * - 5
+     - singles out of the merge
+   * - 6
+     - singles outside their energy window
+   * - 7
+     - singles of dead crystals
+   * - 8
+     - pile-up singles rejected
+   * - 9
+     - reorder overflow drops
+   * - 10
+     - take-all prompt groups over 16 singles
+   * - 11
+     - take-all delayed groups over 16 singles
+   * - 12
+     - delayed history lost
+   * - 13
+     - pairs outside the FOV table
+   * - 14
+     - pairs outside the radial range
+   * - 15
+     - pairs outside the span table
+   * - 16
+     - prompt events accepted
+   * - 17
+     - delayed events accepted
+   * - 18
+     - records written (events and markers)
+   * - 19
+     - event records dropped at a full ring
+   * - 20
+     - event records lost to write errors
+   * - 21
+     - histogram increments
+   * - 22
+     - histogram saturations
+   * - 23
+     - histogram increments lost to errors
+   * - 24
+     - AXI error responses
+   * - 25
+     - beats discarded on disabled links
+
+List mode
+---------
+
+Records are 64 bits, little-endian, four to a 32-byte beat. Record k of a beat sits at byte offset
+8k.
+
+.. list-table:: Event record
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 63:62
+     - kind (0 prompt, 1 delayed)
+   * - 61
+     - lap bit
+   * - 60:56
+     - TOF bin
+   * - 55:41
+     - crystal A (global index)
+   * - 40:26
+     - crystal B
+   * - 25:0
+     - time of the opening single, calibrated, in ns (time bits 31:6)
+
+.. list-table:: Marker record
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 63:62
+     - kind (2 frame, 3 gate)
+   * - 61
+     - lap bit
+   * - 60
+     - late switch
+   * - 59:48
+     - ``SWITCH_NUMBER``
+   * - 47:0
+     - effective cut time
+
+Crystals A and B are in the order that the LOR stage gives them, and the TOF bin is measured from A
+to B. A switch with the new-frame flag writes a frame marker, a switch with the gate flag writes a
+gate marker, and a switch with both writes the frame marker first. Markers sit exactly between the
+last event of the old epoch and the first event of the new one. Within an epoch, prompt records
+appear in the order of their opening singles, and within one group in the order given in
+:doc:`processing`. Delayed records follow the same rule among themselves. The interleaving of prompt
+and delayed records is free.
+
+Ring
+~~~~
+
+Records are written in sequence into the ring at ``RING_BASE``, of ``RING_SIZE`` bytes, wrapping to
+the base. The lap bit starts at zero and flips each time the write position wraps, and every record
+carries the lap of its slot. ``RING_WRITE`` holds the lap and offset of the next slot and is moved
+only when the B responses of every write before it have returned. Software reads records from
+``RING_READ`` up to ``RING_WRITE`` and then writes ``RING_READ``. The ring holds ``RING_SIZE`` bytes
+of records, and it is full when the write position is one lap ahead of ``RING_READ`` at the same
+offset.
+
+An event record that finds the ring full is dropped, counted, and raises the ring-full interrupt. A
+marker is never dropped. It waits for space, and so do the events behind it.
+
+A beat is written once it holds four records, or once its first record has waited ``FLUSH`` cycles,
+or right after a marker. A partial beat is written with strobes on its records only, and the next
+records fill the rest of the same beat with another write. One beat address can therefore be
+written up to four times.
+
+If a write receives an error response, its records are still published. Its event records are
+counted as lost. A marker in it sets the marker-lost interrupt, and is not written again, because it
+would be out of place. The ring never stops on an error.
+
+AXI usage
+~~~~~~~~~
+
+Every transaction is one 32-byte beat (``len`` 0, ``size`` 5, INCR, ``cache`` 0011, ``prot`` 000,
+``lock`` 0) at a 32-byte aligned address, so none crosses a 4 KB boundary. List-mode writes use
+AWID 0x20, histogram write-backs AWID 0x21, and histogram fills use the line number (0 to 31) as
+ARID. W beats follow the order of their AW. Every write response and read response is accepted at
+once (``bready`` and ``rready`` are high outside reset). The memory may return responses of
+different IDs in any order, as AXI allows. An error response is recorded in ``ERROR_*`` and counted.
+List-mode writes are issued in ring order. Reads and writes of the same address are never
+outstanding together.
+
+Histogram
+---------
+
+The histogram is kept in memory as 16-bit little-endian counters. An event with the histogram enable
+of its epoch and kind set adds one to the counter at byte address
+``base + 2 * (plane * STRIDE_PLANE + view * STRIDE_VIEW + radial * STRIDE_RADIAL + tof)`` modulo
+2^40, where base is the prompt or delayed base of the event's epoch (its bit 0 ignored). A counter at
+65,535 stays there and the increment is counted as a saturation. A count reaches memory within the
+latency target after its event. Counts of a frame are complete in memory once the frame-done
+interrupt of the switch that closed it is raised, and no line of a closed frame stays cached after
+that, so software may clear and reuse the buffer. A failed fill or write-back counts the increments
+it held as lost.

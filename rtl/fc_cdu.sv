@@ -98,6 +98,7 @@ module fc_cdu
   // table access
   logic                               table_request;
   logic                               table_write;
+  logic                               table_bank;
   crystal_t                           table_addr;
   cal_entry_t                         table_write_data;
   logic                               table_read_valid;
@@ -234,6 +235,7 @@ module fc_cdu
     .switch_ack_o    (switch_ack),
     .table_request_i (table_request),
     .table_write_i   (table_write),
+    .table_bank_i    (table_bank),
     .table_addr_i    (table_addr),
     .table_data_i    (table_write_data),
     .table_valid_o   (table_read_valid),
@@ -465,6 +467,7 @@ module fc_cdu
     .frame_done_i     (frame_done),
     .table_request_o  (table_request),
     .table_write_o    (table_write),
+    .table_bank_o     (table_bank),
     .table_addr_o     (table_addr),
     .table_data_o     (table_write_data),
     .table_valid_i    (table_read_valid),

@@ -345,6 +345,7 @@ package fc_pkg;
     logic bad_crystal;
     logic late;
     logic out_of_order;
+    logic flushed;
     logic disabled;
   } link_stat_t;
 

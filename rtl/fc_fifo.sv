@@ -1,25 +1,25 @@
 module fc_fifo #(
-  parameter type T = logic,
-  parameter int unsigned Depth = 4,
-  localparam int unsigned CountW = $clog2(Depth + 1)
+    parameter type T = logic,
+    parameter int unsigned Depth = 4,
+    localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
-  input  logic              clk_i,
-  input  logic              rst_ni,
-  input  logic              flush_i,
-  input  logic              in_valid_i,
-  output logic              in_ready_o,
-  input  T                  in_data_i,
-  output logic              out_valid_o,
-  input  logic              out_ready_i,
-  output T                  out_data_o,
-  output logic [CountW-1:0] count_o
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic              flush_i,
+    input  logic              in_valid_i,
+    output logic              in_ready_o,
+    input  T                  in_data_i,
+    output logic              out_valid_o,
+    input  logic              out_ready_i,
+    output T                  out_data_o,
+    output logic [CountW-1:0] count_o
 );
 
   `include "fc_assert.svh"
 
   localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;
 
-  T                  mem_q        [Depth];
+  T                  mem_q       [Depth];
   logic [  PtrW-1:0] read_ptr_q;
   logic [  PtrW-1:0] write_ptr_q;
   logic [CountW-1:0] count_q;
@@ -29,7 +29,7 @@ module fc_fifo #(
   logic              full_q;
 
   assign push = in_valid_i && in_ready_o;
-  assign pop = out_valid_o && out_ready_i;
+  assign pop  = out_valid_o && out_ready_i;
 
   always_comb begin
     count_d = count_q;
@@ -67,7 +67,7 @@ module fc_fifo #(
         read_ptr_q <= (read_ptr_q == PtrW'(Depth - 1)) ? '0 : read_ptr_q + 1'b1;
       end
       count_q <= count_d;
-      full_q <= (count_d == CountW'(Depth));
+      full_q  <= (count_d == CountW'(Depth));
     end
   end
 

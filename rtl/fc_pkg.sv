@@ -91,18 +91,18 @@ package fc_pkg;
   } beat_kind_e;
 
   typedef struct packed {
-    beat_kind_e                kind;
-    logic                      pileup;
-    logic                      reserved;
-    energy_t                   energy;
-    logic [LocalW-1:0]         local_index;
-    logic [LowTimeW-1:0]       time_low;
+    beat_kind_e          kind;
+    logic                pileup;
+    logic                reserved;
+    energy_t             energy;
+    logic [LocalW-1:0]   local_index;
+    logic [LowTimeW-1:0] time_low;
   } beat_single_t;
 
   typedef struct packed {
-    beat_kind_e   kind;
-    logic [13:0]  reserved;
-    time_t        module_time;
+    beat_kind_e  kind;
+    logic [13:0] reserved;
+    time_t       module_time;
   } beat_heartbeat_t;
 
   // link fifo word, upper time bits restored on read
@@ -175,50 +175,50 @@ package fc_pkg;
 
   // addressed event or epoch-close token
   typedef struct packed {
-    item_kind_e           kind;
-    logic                 epoch;
-    logic                 delayed;
-    logic                 to_list;
-    logic                 to_hist;
-    crystal_t             crystal_a;
-    crystal_t             crystal_b;
-    logic [TofW-1:0]      tof;
-    logic [ViewW-1:0]     view;
-    logic [RadialW-1:0]   radial;
-    logic [PlaneW-1:0]    plane;
-    logic [SegmentW-1:0]  segment;
-    time_t                open_time;
-    switch_flags_t        flags;
-    logic                 late;
+    item_kind_e          kind;
+    logic                epoch;
+    logic                delayed;
+    logic                to_list;
+    logic                to_hist;
+    crystal_t            crystal_a;
+    crystal_t            crystal_b;
+    logic [TofW-1:0]     tof;
+    logic [ViewW-1:0]    view;
+    logic [RadialW-1:0]  radial;
+    logic [PlaneW-1:0]   plane;
+    logic [SegmentW-1:0] segment;
+    time_t               open_time;
+    switch_flags_t       flags;
+    logic                late;
   } lor_event_t;
 
   typedef struct packed {
-    logic                       valid;
-    logic [SegmentW-1:0]        segment;
-    logic signed [PlaneW-1:0]   plane_base;
+    logic                     valid;
+    logic [SegmentW-1:0]      segment;
+    logic signed [PlaneW-1:0] plane_base;
   } span_entry_t;
 
   // one bank of the per-epoch settings
   typedef struct packed {
-    logic [WindowW-1:0]             window;
-    logic [DelayW-1:0]              delay;
-    policy_e                        policy;
-    logic                           pileup_reject;
-    logic                           list_prompt_en;
-    logic                           list_delayed_en;
-    logic                           hist_prompt_en;
-    logic                           hist_delayed_en;
-    logic [RadialHalfW-1:0]         radial_half;
-    logic [TofHalfW-1:0]            tof_half;
-    logic [TofRecipW-1:0]           tof_recip;
-    logic [TofBinsW-1:0]            tof_bins;
-    addr_t                          hist_prompt_base;
-    addr_t                          hist_delayed_base;
-    logic [StrideW-1:0]             stride_plane;
-    logic [StrideW-1:0]             stride_view;
-    logic [StrideW-1:0]             stride_radial;
-    logic [Modules*Modules-1:0]     fov;
-    span_entry_t [SpanEntries-1:0]  span;
+    logic [WindowW-1:0]            window;
+    logic [DelayW-1:0]             delay;
+    policy_e                       policy;
+    logic                          pileup_reject;
+    logic                          list_prompt_en;
+    logic                          list_delayed_en;
+    logic                          hist_prompt_en;
+    logic                          hist_delayed_en;
+    logic [RadialHalfW-1:0]        radial_half;
+    logic [TofHalfW-1:0]           tof_half;
+    logic [TofRecipW-1:0]          tof_recip;
+    logic [TofBinsW-1:0]           tof_bins;
+    addr_t                         hist_prompt_base;
+    addr_t                         hist_delayed_base;
+    logic [StrideW-1:0]            stride_plane;
+    logic [StrideW-1:0]            stride_view;
+    logic [StrideW-1:0]            stride_radial;
+    logic [Modules*Modules-1:0]    fov;
+    span_entry_t [SpanEntries-1:0] span;
   } bank_cfg_t;
 
   // settings that are not banked
@@ -242,11 +242,11 @@ package fc_pkg;
   } switch_req_t;
 
   typedef struct packed {
-    logic          fired;
-    logic          late;
-    time_t         cut_time;
-    logic          new_epoch;
-    logic          new_table_bank;
+    logic  fired;
+    logic  late;
+    time_t cut_time;
+    logic  new_epoch;
+    logic  new_table_bank;
   } switch_ack_t;
 
   typedef enum logic [1:0] {
@@ -257,12 +257,12 @@ package fc_pkg;
   } record_kind_e;
 
   typedef struct packed {
-    record_kind_e     kind;
-    logic             lap;
-    logic [TofW-1:0]  tof;
-    crystal_t         crystal_a;
-    crystal_t         crystal_b;
-    logic [25:0]      time_ns;
+    record_kind_e    kind;
+    logic            lap;
+    logic [TofW-1:0] tof;
+    crystal_t        crystal_a;
+    crystal_t        crystal_b;
+    logic [25:0]     time_ns;
   } event_record_t;
 
   typedef struct packed {
@@ -304,32 +304,32 @@ package fc_pkg;
 
   // event counter strobes, one bit per reason
   typedef enum int unsigned {
-    CntFormat        = 0,
-    CntNoReference   = 1,
-    CntBadCrystal    = 2,
-    CntLate          = 3,
-    CntOutOfOrder    = 4,
-    CntMerged        = 5,
-    CntEnergyWindow  = 6,
-    CntDead          = 7,
-    CntPileup        = 8,
-    CntReorderDrop   = 9,
-    CntPromptOver    = 10,
-    CntDelayedOver   = 11,
-    CntHistoryLost   = 12,
-    CntFovReject     = 13,
-    CntRadialReject  = 14,
-    CntRingReject    = 15,
-    CntPrompts       = 16,
-    CntDelayeds      = 17,
-    CntRecords       = 18,
-    CntRecordsDrop   = 19,
-    CntRecordsLost   = 20,
-    CntHistIncr      = 21,
-    CntHistSat       = 22,
-    CntHistLost      = 23,
-    CntAxiError      = 24,
-    CntLinkDisabled  = 25
+    CntFormat       = 0,
+    CntNoReference  = 1,
+    CntBadCrystal   = 2,
+    CntLate         = 3,
+    CntOutOfOrder   = 4,
+    CntMerged       = 5,
+    CntEnergyWindow = 6,
+    CntDead         = 7,
+    CntPileup       = 8,
+    CntReorderDrop  = 9,
+    CntPromptOver   = 10,
+    CntDelayedOver  = 11,
+    CntHistoryLost  = 12,
+    CntFovReject    = 13,
+    CntRadialReject = 14,
+    CntRingReject   = 15,
+    CntPrompts      = 16,
+    CntDelayeds     = 17,
+    CntRecords      = 18,
+    CntRecordsDrop  = 19,
+    CntRecordsLost  = 20,
+    CntHistIncr     = 21,
+    CntHistSat      = 22,
+    CntHistLost     = 23,
+    CntAxiError     = 24,
+    CntLinkDisabled = 25
   } counter_e;
 
   localparam int unsigned NumCounters = 26;
@@ -359,14 +359,14 @@ package fc_pkg;
 
   // interrupt sources
   typedef enum int unsigned {
-    IrqSwitchDone  = 0,
-    IrqFrameDone   = 1,
-    IrqLateArm     = 2,
-    IrqRingLevel   = 3,
-    IrqRingFull    = 4,
-    IrqMarkerLost  = 5,
-    IrqAxiError    = 6,
-    IrqLinkError   = 7
+    IrqSwitchDone = 0,
+    IrqFrameDone  = 1,
+    IrqLateArm    = 2,
+    IrqRingLevel  = 3,
+    IrqRingFull   = 4,
+    IrqMarkerLost = 5,
+    IrqAxiError   = 6,
+    IrqLinkError  = 7
   } irq_e;
 
   localparam int unsigned NumIrqs = 8;

@@ -1,14 +1,14 @@
 module fc_skid #(
-  parameter type T = logic
+    parameter type T = logic
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
-  input  logic in_valid_i,
-  output logic in_ready_o,
-  input  T     in_data_i,
-  output logic out_valid_o,
-  input  logic out_ready_i,
-  output T     out_data_o
+    input  logic clk_i,
+    input  logic rst_ni,
+    input  logic in_valid_i,
+    output logic in_ready_o,
+    input  T     in_data_i,
+    output logic out_valid_o,
+    input  logic out_ready_i,
+    output T     out_data_o
 );
 
   `include "fc_assert.svh"
@@ -41,9 +41,9 @@ module fc_skid #(
     end
   end
 
-  assign in_ready_o = !spare_valid_q;
+  assign in_ready_o  = !spare_valid_q;
   assign out_valid_o = valid_q;
-  assign out_data_o = data_q;
+  assign out_data_o  = data_q;
 
   `FC_ASSERT_HANDSHAKE(skid_out, out_valid_o, out_ready_i, out_data_o)
 

@@ -1,0 +1,56 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+FILELIST := rtl/fc_cdu.f
+RTL_FILES := $(shell grep -v '^+' $(FILELIST))
+
+# shipped build configurations: name and parameter overrides
+CONFIGS := default nohist nodelayed minimal
+PARAMS_default :=
+PARAMS_nohist := HistEn=0
+PARAMS_nodelayed := DelayedEn=0
+PARAMS_minimal := HistEn=0 DelayedEn=0
+
+# SYNCASYNCNET: the assertion macros sample rst_ni in disable iff, which verilator
+# reports as a synchronous use of an asynchronous reset
+VERILATOR_WAIVERS := -Wno-SYNCASYNCNET
+
+.PHONY: all lint test elab ci model mutants mutants-draw synth pnr clean
+
+all: lint test elab
+
+ci: lint test elab
+
+lint: $(addprefix lint-,$(CONFIGS))
+
+lint-%:
+	verilator --lint-only -Wall $(VERILATOR_WAIVERS) -f $(FILELIST) --top-module fc_cdu \
+	  $(addprefix -G,$(PARAMS_$*))
+	slang -q --top fc_cdu -f $(FILELIST) $(addprefix -G ,$(PARAMS_$*))
+	@echo "lint $*: clean"
+
+elab: $(addprefix elab-,$(CONFIGS))
+
+elab-%:
+	@mkdir -p $(BUILD)/elab
+	scripts/elab.sh $* "$(PARAMS_$*)" $(BUILD)/elab
+
+test:
+	scripts/run_tests.sh $(BUILD)
+
+model:
+	scripts/model.sh $(BUILD)/model-check
+
+mutants:
+	scripts/mutants.py run --build $(BUILD)/mutants
+
+mutants-draw:
+	scripts/mutants.py draw
+
+synth:
+	scripts/synth.sh $(BUILD)/synth
+
+clean:
+	rm -rf $(BUILD)

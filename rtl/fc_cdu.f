@@ -1,0 +1,19 @@
++incdir+rtl
+rtl/fc_pkg.sv
+rtl/fc_rst_sync.sv
+rtl/fc_ram_1r1w.sv
+rtl/fc_ram_1rw.sv
+rtl/fc_fifo.sv
+rtl/fc_skid.sv
+rtl/fc_ingress.sv
+rtl/fc_merge_node.sv
+rtl/fc_merge.sv
+rtl/fc_reorder.sv
+rtl/fc_calib.sv
+rtl/fc_coinc.sv
+rtl/fc_lor.sv
+rtl/fc_listmode.sv
+rtl/fc_hist.sv
+rtl/fc_axi_mux.sv
+rtl/fc_csr.sv
+rtl/fc_cdu.sv

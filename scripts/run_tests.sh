@@ -21,6 +21,11 @@ run_one() {
 export -f run_one
 export build
 
+# reference model self-test
+mkdir -p "$build/model"
+run_one model_selftest bash -c "g++ -std=c++17 -O2 -Wall -Idv/model dv/model/fc_model.cpp \
+  dv/model/model_selftest.cpp -o $build/model/model_selftest && $build/model/model_selftest"
+
 # unit testbenches
 for dir in dv/unit/*/; do
   unit=$(basename "$dir")

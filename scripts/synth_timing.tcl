@@ -1,0 +1,24 @@
+set platform $env(FLOW_HOME)/platforms/asap7
+foreach lib [glob $platform/lib/NLDM/*SS*.lib*] { read_liberty $lib }
+foreach macro {fakeram7_2048x39 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46} {
+  read_liberty $platform/lib/NLDM/$macro.lib
+}
+read_verilog $env(NETLIST)
+link_design fc_cdu
+read_sdc [file dirname [info script]]/../syn/constraint.sdc
+
+# before placement the reset tree is unbuffered, so only data pins are timed
+set_false_path -to [get_pins -hierarchical */RESETN]
+set_false_path -to [get_pins -hierarchical */SETN]
+
+puts "== area"
+report_design_area
+puts "== cells"
+puts [llength [get_cells -hierarchical *]]
+puts "== worst setup slack"
+report_worst_slack -max
+puts "== worst hold slack"
+report_worst_slack -min
+puts "== paths"
+report_checks -path_delay max -group_path_count 10 -format end
+report_checks -path_delay max -fields {fanout} -digits 0

@@ -1,0 +1,30 @@
+export PLATFORM = asap7
+export DESIGN_NAME = fc_cdu
+export DESIGN_NICKNAME = fc_cdu
+
+FC_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+FC_LINKS ?= 32
+
+export VERILOG_FILES = $(addprefix $(FC_ROOT)/,$(shell grep -v '^+' $(FC_ROOT)/rtl/fc_cdu.f))
+export VERILOG_INCLUDE_DIRS = $(FC_ROOT)/rtl
+export VERILOG_DEFINES = -DFC_ASAP7_MACROS -DSYNTHESIS
+export VERILOG_TOP_PARAMS = NumLinks $(FC_LINKS)
+export SDC_FILE = $(FC_ROOT)/syn/constraint.sdc
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+
+FC_MACROS = fakeram7_2048x39 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach m,$(FC_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(FC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+export ADDER_MAP_FILE :=
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.50

@@ -359,8 +359,8 @@ effect. Reserved bits read as zero.
      - ``LINK_LOSS[n]``
      - RO
      - 0
-     - snapshot of singles lost on link n (format, no reference, bad crystal, late, out of order,
-       discarded at disable)
+     - snapshot of beats lost on link n (format, no reference, bad crystal, late, out of order,
+       heartbeats included, and singles discarded at disable)
 
 Writes to ``LINK_ENABLE`` take effect in the next cycle. ``RING_BASE_*`` and ``RING_SIZE`` must
 only be written while every link is disabled and list mode is idle.
@@ -394,7 +394,7 @@ settings.
    * - 0x008
      - ``CONTROL``
      - 0x300
-     - 1:0 multiples policy (0 take all, 1 kill all, 2 highest energy), 4 pile-up reject,
+     - 1:0 multiples policy (0 take all, 1 kill all, 2 highest energy, 3 taken as take all), 4 pile-up reject,
        8 list-mode prompts, 9 list-mode delayeds, 10 histogram prompts, 11 histogram delayeds
    * - 0x00C
      - ``RADIAL``
@@ -527,7 +527,7 @@ Interrupts
      - any error response (SLVERR or DECERR)
    * - 7
      - link error
-     - any single or beat is dropped at a link
+     - a beat of an enabled link is dropped (beats discarded on a disabled link do not count)
 
 Counters
 ~~~~~~~~
@@ -585,7 +585,7 @@ counted.
    * - 20
      - event records lost to write errors
    * - 21
-     - histogram increments
+     - histogram increments, saturated ones included
    * - 22
      - histogram saturations
    * - 23

@@ -98,14 +98,16 @@ has a delayed window. D must be at least W. Delayed members are numbered in stre
 
 A delayed event carries crystal A = the group member, crystal B = the delayed member, and
 ``dt = (t_d + D) - t_a``. Delayed members are found in a history of the last 512 singles. When a
-delayed member has already left the history, the window's delayed events are not produced and the
-loss is counted.
+delayed member lies more than 512 singles before its opener in the stream, the window's delayed
+events are not produced and the loss is counted once for the window, ahead of the take-all limit.
+A take-all prompt group over 16 singles is counted only as a prompt overflow.
 
 Every prompt and delayed candidate is checked against the FOV table of the opener's epoch: the
 pair is accepted when bit ``max(ma, mb)`` of ``FOV[min(ma, mb)]`` is set, where ma and mb are the
 modules of the two crystals. A rejected candidate is counted.
 
-Every event carries the calibrated time of its opener and the opener's epoch.
+Every event carries the calibrated time of its opener and the opener's epoch. A switch token
+neither opens nor closes a window.
 
 LOR and TOF
 -----------

@@ -154,8 +154,10 @@ that applies decides its outcome.
    heartbeat is never stored.
 #. A single on a link without a time reference is dropped as having no reference.
 #. A single's 37-bit difference ``d = (low - P[36:0]) mod 2^37`` is read as a signed number. A
-   negative d means the single is out of order. It is dropped and P is left unchanged. Otherwise the
-   single's time is ``P + d`` and P takes that time.
+   negative d means the single is out of order. A d of 2^13 or more cannot come from a module that
+   keeps the heartbeat contract (consecutive beats are at most 64 ns apart), and is dropped as out of
+   order too. In both cases P is left unchanged. Otherwise the single's time is ``P + d`` and P takes
+   that time.
 #. A single whose local index has bit 10 set is dropped as a bad crystal.
 #. A single whose time is before the link's floor is dropped as late.
 #. Any other single is written to the link's FIFO and counted as accepted.
@@ -164,12 +166,21 @@ A link loses its time reference when P lags M (below) by more than 2^36 LSB, bec
 could no longer be extended correctly. Its singles are then dropped as having no reference until its
 next heartbeat.
 
-M is the latest P over the enabled links. When a link's FIFO is empty, the link offers the merge
-the watermark ``max(P, M - S)`` and commits that value as its floor, so a silent link stops holding
-the merge back once it lags M by S. A single is never accepted below a watermark its link has
-already offered. In any cycle in which no enabled link accepts a beat and at least one enabled link
-holds ``tvalid`` high against a low ``tready``, M advances by 150 LSB (just under one clock period),
-so a silent link cannot hold the merge while every live link's FIFO is full.
+M is a register that takes the latest P over the enabled links and never decreases. Once valid it
+stays valid until reset. Each link has a floor, a register that never decreases either. When a
+link's FIFO is empty, the link offers the merge the watermark ``max(floor, P, M - S)`` and commits
+that value as its floor, so a silent link stops holding the merge back once it lags M by S. A
+single is never accepted below a watermark its link has already offered.
+
+A link is backlogged from a cycle in which it holds ``tvalid`` high against a low ``tready`` until a
+cycle in which its FIFO is empty and ``tvalid`` is low. A backlogged link offers ``max(floor, P)``
+and never uses M - S, because its singles are waiting in the module behind back-pressure from the
+block and are not late. In any cycle in which no enabled link accepts a beat and at least one
+enabled link holds ``tvalid`` high against a low ``tready``, M advances by 150 LSB (just under one
+clock period), so a silent link cannot hold the merge while every live link's FIFO is full.
+
+Time jumps forward are checked only for singles. A corrupted heartbeat far ahead of the link's time
+is accepted and moves P and M.
 
 Tests of late singles keep their lateness clear of the band in which the outcome depends on cycle
 timing (M and the floors lag the arrivals by a few tens of cycles).
@@ -178,10 +189,14 @@ Link enable
 ~~~~~~~~~~~
 
 Disabling a link discards the singles in its FIFO (counted in its loss counter) and removes it from
-the merge and from M. Enabling a link clears its time reference and, once M has settled (at most 64
-cycles later), sets its floor to M, so no single of the link can be released behind singles that the
-merge has already passed. Until then its beats are discarded. Singles then need the link's next
-heartbeat.
+the merge and from M. M keeps its value. Enabling a link clears its time reference and, once M has
+settled (at most 64 cycles later), sets its floor to M, so no single of the link can be released
+behind singles that the merge has already passed. Until then its beats are discarded and counted in
+``COUNT[25]`` only. Singles then need the link's next heartbeat.
+
+Watermarks only move while links deliver beats. Disabling every link freezes the singles still in the
+pipeline until a link is enabled again, so software ends a scan by letting the heartbeats of the
+enabled links pass the last single by S plus 1 us before it disables them.
 
 Configuration registers
 -----------------------
@@ -279,7 +294,7 @@ effect. Reserved bits read as zero.
      - ``RING_SIZE``
      - RW
      - 0
-     - 31:5 ring size in bytes, a multiple of 32 of at least 64. A write clears both ring pointers.
+     - 30:5 ring size in bytes, a multiple of 32 from 64 to 2^30. A write clears both ring pointers.
    * - 0x04C
      - ``RING_WRITE``
      - RO
@@ -362,8 +377,10 @@ effect. Reserved bits read as zero.
      - snapshot of beats lost on link n (format, no reference, bad crystal, late, out of order,
        heartbeats included, and singles discarded at disable)
 
-Writes to ``LINK_ENABLE`` take effect in the next cycle. ``RING_BASE_*`` and ``RING_SIZE`` must
-only be written while every link is disabled and list mode is idle.
+Writes to ``LINK_ENABLE`` take effect in the next cycle. ``RING_BASE_*`` and ``RING_SIZE`` are
+written after reset, before any link is enabled. Software writes the active bank and the active
+table bank only while no single is in the pipeline. A table access that meets a calibration read on
+the active bank is lost.
 
 Per-epoch banks
 ~~~~~~~~~~~~~~~
@@ -449,7 +466,8 @@ reached through ``TABLE_ADDR`` and the two data registers. A write of ``TABLE_DA
 word. A write of ``TABLE_DATA_HI`` writes the entry ``{HI, LO}`` to the addressed bank and crystal,
 then increments the crystal index. A read of ``TABLE_DATA_LO`` reads the entry, returns its low word
 and holds its high word, and a read of ``TABLE_DATA_HI`` returns the held word and increments the
-crystal index. A crystal index beyond ``NumLinks * 1024 - 1`` is refused.
+crystal index. The index wraps within bits 14:0 and never carries into the bank select. In a
+reduced build, a data access to a crystal index beyond ``NumLinks * 1024 - 1`` is refused.
 
 The pipeline reads only the active table bank, and APB normally reaches only the inactive one, so
 the two never meet on one bank. Data accesses to the inactive bank are refused from arming until the
@@ -486,17 +504,28 @@ epoch tag and uses the new bank and, with a table swap, the other table bank. Ev
 time is before T uses the old settings. A coincidence uses the settings of the epoch of the single
 that opened its window.
 
-If a single at or above T has already been calibrated when the switch is armed, the switch fires at
-once, ``STATUS`` bit 4 and the late-arm interrupt are set, and the effective cut time is the raw-time
-watermark of the calibration stage at that moment. Otherwise the effective cut time is T. The
-effective cut time is shown in ``CUT_TIME_*`` and written into the markers.
+If a single at or above T has already been calibrated when the switch is armed, the switch is late.
+It fires at once, ``STATUS`` bit 4 and the late-arm interrupt are set, and the effective cut time is
+the raw time of the next single to be calibrated, or the calibration stage's raw-time watermark when
+no single is waiting. It is at or above the raw time of every single calibrated with the old tag,
+and a later single with the same raw time as the last old one takes the new tag. Otherwise the
+effective cut time is T. The effective cut time is shown in
+``CUT_TIME_*`` and written into the markers. ``SWITCH_NUMBER`` is captured when the switch is armed.
 
-The switch is done when list mode has written the markers of the switch and the histogrammer has
-drained the old frame (both described below). ``STATUS`` bit 3 then falls, the switch-done interrupt
-is raised, and the new bank is copied into the shadow bank. Arming again before that is refused.
+Every switch sends an epoch-close token down the pipeline after the last event of the old epoch. The
+switch is done when list mode has taken the token and written its markers (after their write
+responses), and the histogrammer has taken the token behind every earlier increment and, for a new
+frame, drained the old frame. ``STATUS`` bit 3 then falls, the switch-done interrupt is raised, and
+the new bank is copied into the shadow bank in that same cycle, so a shadow write accepted later
+lands on the copy. Arming again before that is refused. Reset is the only way to cancel a switch
+that has not fired, which is never needed while modules keep the heartbeat contract.
 
 Interrupts
 ~~~~~~~~~~
+
+A source sets its bit of ``IRQ_RAW`` in every cycle in which its condition holds, whatever the
+enable. A set and a write-one-to-clear in the same cycle leave the bit set, and a level source (ring
+level) sets it again after a clear while its condition still holds.
 
 .. list-table::
    :header-rows: 1
@@ -512,7 +541,7 @@ Interrupts
      - the histogrammer has written every increment of a closed frame
    * - 2
      - late arm
-     - a switch was armed with T already passed
+     - a switch was late (a single at or above T was already calibrated)
    * - 3
      - ring level
      - the published ring content reaches ``RING_LEVEL``
@@ -689,4 +718,5 @@ of its epoch and kind set adds one to the counter at byte address
 latency target after its event. Counts of a frame are complete in memory once the frame-done
 interrupt of the switch that closed it is raised, and no line of a closed frame stays cached after
 that, so software may clear and reuse the buffer. A failed fill or write-back counts the increments
-it held as lost.
+it held as lost. Two consecutive frames must use different buffers, because the lines of the old
+frame are invalidated when it closes.

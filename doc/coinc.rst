@@ -1,0 +1,239 @@
+Coincidence sorter
+==================
+
+The coincidence sorter (``fc_coinc``) takes the calibrated stream of singles and switch tokens in
+order of calibrated time and crystal, forms prompt windows, finds the delayed members of every
+window in a history of past singles, applies the multiples policy and the FOV table of the opener's
+epoch, and sends one event or epoch-close token per cycle to the LOR stage. The rules that decide
+every output are given in *Processing*, sections Prompt window, Delayed window and Epoch close. This
+page describes how they are built.
+
+The sorter is a chain of stages joined by valid and ready handshakes. Every stage handles one item
+per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - module
+     - work
+   * - group former
+     - ``fc_coinc_former``
+     - prompt windows, member store, running top two, close time of a switch
+   * - closed-group queue
+     - ``fc_fifo``
+     - four closed groups
+   * - history
+     - ``fc_coinc_history``
+     - 512-entry ring of past singles, one cursor per epoch tag, delayed members of each group
+   * - hold
+     - ``fc_coinc_hold``
+     - holds new-epoch groups in a 32-entry queue until the old epoch closes
+   * - prompt engine
+     - ``fc_coinc_prompt``
+     - one prompt candidate per cycle
+   * - delayed engine
+     - ``fc_coinc_delayed``
+     - one delayed candidate per cycle
+   * - FOV check
+     - ``fc_coinc_fov`` (one per engine)
+     - table lookup in the opener's bank, rejected candidates counted
+   * - event merge
+     - ``fc_coinc``
+     - joins the two event streams and the close token, output skid buffer
+
+The internal item between the former and the engines is ``group_t`` (package ``fc_coinc_pkg``). It
+carries the opener's epoch, policy, time and crystal, the member count, up to 16 prompt members and
+up to 16 delayed members. A member is stored as its crystal and a 10-bit time offset from the start
+of its window, so every ``dt`` is a 10-bit subtract and no engine needs a 48-bit time. The same
+item type also carries the switch and close items between groups.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``in_valid_i``, ``in_ready_o``
+     - in, out
+     - 1
+     - input handshake. ``in_ready_o`` is low in reset and in the first cycle after it.
+   * - ``in_i``
+     - in
+     - ``cal_item_t``
+     - calibrated single or switch token
+   * - ``in_wmark_i``
+     - in
+     - ``wmark_t``
+     - lower bound on the time of every later input item
+   * - ``bank_i``
+     - in
+     - ``bank_cfg_t [1:0]``
+     - both banks. ``window``, ``delay``, ``policy`` and ``fov`` are read.
+   * - ``switch_req_i``
+     - in
+     - ``switch_req_t``
+     - only ``arm`` is read. Its rising edge starts the cursor of the armed epoch.
+   * - ``active_epoch_i``
+     - in
+     - 1
+     - the armed epoch is the other tag
+   * - ``out_valid_o``, ``out_ready_i``
+     - out, in
+     - 1
+     - output handshake, from a skid buffer
+   * - ``out_o``
+     - out
+     - ``event_t``
+     - event or epoch-close token
+   * - ``count_prompt_over_o``
+     - out
+     - ``count_step_t``
+     - take-all prompt groups over 16 singles (0 or 1)
+   * - ``count_delayed_over_o``
+     - out
+     - ``count_step_t``
+     - take-all delayed windows over 16 singles (0 or 1)
+   * - ``count_history_lost_o``
+     - out
+     - ``count_step_t``
+     - delayed windows lost to the history ring (0 or 1)
+   * - ``count_fov_reject_o``
+     - out
+     - ``count_step_t``
+     - candidates rejected by the FOV table (0 to 2)
+
+Group former
+------------
+
+The former keeps one open window: its opener's time, its end time ``t0 + W`` and epoch, the member
+count and the first 16 members. A single before the end joins the group. Any other single closes
+the group and opens the next window, with the end computed from the W of its own epoch. A window
+also closes, with no single arriving, once the watermark reaches its end. Each case holds one
+48-bit compare and, for a new window, one 48-bit add.
+
+For highest energy the former keeps the two highest energies seen so far and which of the two came
+first. A later single replaces an entry only with a strictly higher energy, so the earlier single
+wins a tie. On close the pair is written over members 0 and 1 in stream order. The closed group
+also carries the number of members the prompt engine pairs over (``prompt_count``): all members for
+take all up to 16, two for any group of two and for highest energy, and none otherwise. A take-all
+group of 17 or more is counted here and has no prompt or delayed events.
+
+Every single is written into the history ring in the cycle it is accepted. ``in_ready_o`` is the
+registered not-full flag of the closed-group queue, held low for the cycle in which the close item
+of a switch is sent. The former emits at most one item per cycle.
+
+History and cursors
+-------------------
+
+The history ring holds the last 512 singles (time, crystal, energy). It is kept as two copies, one
+per epoch tag, written together, and each copy is split into even and odd banks of 256 entries in
+``fc_ram_1r1w``. Entries are numbered by a 10-bit sequence count, so the entry at the cursor and the
+next one always sit in different banks and are read together.
+
+Each epoch tag has its own cursor, which only moves forward. For the group being collected, the
+cursor of the group's epoch compares its two entries with the window start ``t0 - D`` and end
+``t0 - D + W`` of the group's bank. In one cycle it skips up to two entries below the start, or
+takes one member, and it sees the first entry at or after the end in the same cycle, so the group
+leaves without an extra cycle. The entry at the end stays under the cursor for the next group,
+because windows of one epoch never overlap. A group whose delayed window is empty costs one cycle.
+
+A cursor that is not collecting walks in the background towards the latest opener time minus its
+own D, which is a lower bound on every later window start of its epoch. At the rising edge of
+``switch_req_i.arm`` the cursor of the armed epoch is moved back to the oldest entry (496 entries
+behind the writer, or entry 0 before the ring has filled) and walks from there with the new D. This
+is why a switch to a longer D loses no delayed member.
+
+The delayed members go into the group as stored members (take all, up to 16, then a count), the
+first member and a count (kill all) or the member of highest energy, the earliest of equal energies
+(highest energy).
+
+A cursor that falls 508 entries behind the writer is pushed forward one entry per cycle, so the
+entry under it is never overwritten. The time of the last entry skipped this way is kept, and every
+later window of that epoch whose start is not after it is marked lost. A lost window gives no
+delayed event and is counted once. A window is also marked lost when it is empty but starts before
+a skipped entry, so the count can exceed the windows that actually had members.
+
+Hold queue and epoch close
+--------------------------
+
+A switch token entering the former sends a switch item down the chain and computes the close time,
+cut time plus 256 plus the old W. The former sends the close item once the watermark, or a single,
+reaches the close time and no old-epoch window is open. The close item then takes the former's
+output slot ahead of the input, so a busy stream cannot starve it.
+
+Between the switch item and the close item, the hold stage passes old-epoch groups to the engines
+and writes new-epoch groups into its queue (32 entries of ``group_t`` in ``fc_ram_1r1w``). The close
+item passes as a close token. Then the queue is drained, with the input stalled, before any later
+group passes. At most 17 groups can be held, so the queue never fills.
+
+Engines
+-------
+
+Both engines take every released group through a two-entry queue each, so either can run ahead.
+
+The prompt engine steps through the pairs (i, j), i < j, over the first ``prompt_count`` members,
+in order of i and then j, one per cycle. A group with no pair takes one cycle.
+
+The delayed engine steps through the delayed members in order. For take all, each delayed member d
+is paired with the opener and then with every prompt member m whose offset is below the offset of d,
+which is ``t_m < t_d + D`` on the two window offsets. It looks one member ahead to see whether the
+next one still qualifies, so it produces one candidate every cycle. Kill all pairs the opener with
+the single delayed member when there is exactly one. Highest energy pairs the opener with the stored
+member of highest energy. A delayed event carries ``dt = (t_d + D) - t_a``, which is the offset of
+d in its window less the offset of a in the prompt window.
+
+Each candidate passes a two-stage FOV check: the row and column (lower and higher module) are
+registered, then the bit of the opener's bank is read. Rejected candidates are dropped and counted.
+A close token passes both engines and the checks unchanged.
+
+Event order
+-----------
+
+Each engine writes its events into a four-entry queue. The merge takes prompt and delayed events in
+turn when both are waiting. A close token at the head of one queue is held until the other queue
+presents its own token, and then one token leaves. So every old-epoch event of either kind leaves
+before the token, and the held groups follow it. Prompt events keep the order of their openers and
+the pair order within a group, and delayed events do the same, because each engine takes the groups
+in order.
+
+Decisions
+---------
+
+These cases are not fixed by the specification and are decided here:
+
+* The reserved policy value 3 behaves as take all.
+* A take-all group of more than 16 singles is counted only as a prompt group over the limit. Its
+  delayed window is neither paired nor counted as over.
+* A lost delayed window is counted even when its prompt group is discarded.
+* D must be at least W, as *Fuchu-CDU interface*, section Per-epoch banks requires. With D below W
+  the history walk would wait for singles that have not arrived.
+* The cursor of the armed epoch moves back on the rising edge of ``arm``, so ``arm`` may be a level
+  or a one-cycle pulse.
+
+Checks
+------
+
+Assertions in the sorter cover: the output epoch order around the close token, valid and payload
+stability on the output and on every internal handshake, a held input valid, every queue against overflow, the hold queue
+holding only new-epoch groups, and each cursor moving forward by at most two entries and staying
+within the ring.
+
+The unit testbench (``dv/unit/coinc``) is a C++ Verilator harness around ``fc_coinc`` with its own
+reference of the prompt and delayed rules. It drives clustered, dense and Poisson streams in order
+with random input gaps and output stalls, directed window-edge pairs (gap W and W - 1), triples,
+groups of 9 and 17, and delayed members at ``t0 - D - 1``, ``t0 - D``, ``t0 - D + W - 1`` and
+``t0 - D + W``, under each policy. Switch tests cut up to four epochs with different W and D into
+the stream, with old and new singles interleaved over the 8 ns band, and check the token position
+and fields. Time starts near 2^48 in some tests to cross the wrap. One test runs the history past
+its depth and checks that every missing delayed window is counted. One test resets the sorter in
+mid-traffic. ``dv/unit/coinc/run.sh`` builds the default build and the build without the delayed
+window into ``build/coinc`` and runs 16 tests with fixed seeds on each.
+
+With one single offered every cycle and no output stall, the sorter accepts 20,000 singles of a
+Poisson stream with a 4.9 ns mean spacing (204 M/s, W = 4 ns) in 20,853 cycles, and of a 2.35 ns
+spacing in 20,448 cycles. Without the delayed window it takes one single every cycle.

@@ -1,0 +1,279 @@
+Ingress and merge
+=================
+
+Each link has its own ingress (``fc_ingress``), which checks every beat on arrival, extends the time
+of each single and stores accepted singles in a 128-entry FIFO. The merge (``fc_merge``) joins the
+link FIFOs into one stream in raw-time order through a binary tree of ``NumLinks - 1`` nodes
+(``fc_merge_node``) and computes M, the latest arrival time over the joined links. The beat formats,
+the drop rules and the meaning of M, S and the floor are given in *Fuchu-CDU interface*, section
+Links. This page describes how they are built.
+
+Times are compared modulo 2^48 by the sign of their difference. Every compared time (P, the floor,
+M and each watermark) carries a valid bit that reset clears, and an invalid time takes part in no
+compare and no maximum.
+
+Ingress
+-------
+
+Pipeline
+~~~~~~~~
+
+A beat passes four register stages before it can be read from the FIFO. Every check is made before
+the FIFO, and heartbeats never reach it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - registers
+     - work
+   * - capture
+     - ``beat_q``
+     - the accepted beat
+   * - extension
+     - ``check_*_q``, P
+     - beat kind, heartbeat order against P (48-bit compare), single order and time extension
+       (37-bit subtract), crystal range, update of P
+   * - floor check
+     - ``write_word_q``, ``stat_q``
+     - late check against the floor (48-bit compare), outcome pulse
+   * - FIFO write
+     - RAM
+     - write of the 64-bit ``fifo_word_t`` into ``fc_ram_1r1w`` (128 x 64)
+   * - FIFO read
+     - RAM output
+     - one-cycle read, issued while at most two entries wait past the RAM
+   * - restore
+     - head and two spare entries
+     - upper time bits restored from P, crystal index formed from ``LinkIndex``
+
+The time extension uses only the low 37 bits of P in its subtract. The upper bits of the extended
+time are P[47:37] or their increment, which is computed beside the subtract, so the loop through P
+holds one subtract and a mux.
+
+A single accepted in cycle t reaches the head register in cycle t + 6 when the FIFO is empty, and
+the FIFO then delivers one single per cycle. The head is a register (``head_o``), so the merge sees
+no RAM output path.
+
+The FIFO stores bits 40:0 of the time. On read, the upper seven bits are restored from the current
+P as ``{P[47:41], low}``, less 2^41 when the stored low bits exceed P[40:0]. This is exact because
+every stored single is at most P and the FIFO never spans 2^40 LSB.
+
+Flow control
+~~~~~~~~~~~~
+
+``tready_o`` is a register. While the link runs, it is high when the RAM entries plus every beat in
+the capture, extension and write stages, plus a beat accepted in the current cycle, number at most
+127. Beats in flight are counted whether or not they will be stored, so ``tready_o`` can fall one
+or two cycles before the RAM holds 128 entries. It is low in reset and high in the first cycle after
+reset. A link that is not running accepts every beat.
+
+Outcomes
+~~~~~~~~
+
+``stat_o`` carries one-cycle pulses of ``link_stat_t``, three cycles after the beat is accepted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - pulse
+   * - ``accepted``
+     - a single was written to the FIFO
+   * - ``format``
+     - a beat of a reserved kind
+   * - ``no_reference``
+     - a single on a link without a time reference
+   * - ``bad_crystal``
+     - a single whose local index has bit 10 set
+   * - ``late``
+     - a single before the floor
+   * - ``out_of_order``
+     - a single or a heartbeat before P
+   * - ``flushed``
+     - a stored single discarded after the link was disabled, one per cycle
+   * - ``disabled``
+     - any beat, single or heartbeat, discarded because the link is not running
+
+A beat gives at most one outcome. A ``flushed`` pulse can coincide with the outcome of a beat.
+
+Floor and watermark
+~~~~~~~~~~~~~~~~~~~
+
+The floor register serves both the late check and the watermark, so a single is never accepted
+below a watermark already offered. A candidate ``max(P, M - S)`` is formed in two stages (the
+subtract, then the compare), and the floor takes the candidate when it is later, but only in a cycle
+in which the link stores nothing: no single in the floor check or write stage, in the RAM, in a read
+or in the head. The floor never falls while the link runs.
+
+``wmark_o`` is the head time while there is a head and the floor otherwise. It is invalid while the
+link is not joined or neither value is valid. Between singles the watermark can briefly fall back
+from the last head time to the floor, which is still a lower bound, and the merge keeps its output
+watermark from falling.
+
+Time reference
+~~~~~~~~~~~~~~
+
+The lag ``M - P`` is registered each cycle. The reference is cleared when the lag is positive and
+over 2^36 LSB, unless P moved in this or the previous cycle, because the registered lag is then
+stale. ``last_arrival_o`` is P, valid while the link is joined and has a reference.
+
+Link enable
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - cycles
+     - ``joined_o``
+     - behaviour
+   * - off
+     - 
+     - 0
+     - reference cleared, floor invalid, beats discarded
+   * - settle
+     - 32
+     - 0
+     - as off, so that M settles without the link
+   * - join
+     - 32
+     - 1
+     - floor follows M, watermark is the floor, beats discarded
+   * - run
+     - 
+     - 1
+     - normal operation, the first single needs a heartbeat
+   * - flush
+     - 
+     - 0
+     - head withheld from the merge, stored singles discarded one per cycle
+
+Enabling a link starts the settle state, and the link accepts singles 64 cycles later. The floor
+follows M throughout the join state, while the link already takes part in the tree, because singles
+of other links can still pass a node on stale subtree information for a few cycles after the link
+joins. Each such single was accepted before M was sampled for the last time, so it is never later
+than the floor the link starts with. Disabling a running link moves it to the flush state, where
+``joined_o`` and ``head_valid_o`` fall at once. Disabling a link in settle or join returns it to off
+at once.
+
+Merge
+-----
+
+Tree
+~~~~
+
+Nodes are numbered in heap order. Node 1 is the root, node n has children 2n and 2n + 1, and link k
+is leaf ``NumLinks + k``. Each node compares the heads of its two children and pushes the earlier
+one into a two-entry output buffer (``fc_skid``), so the ready of every node is a register and no
+ready path crosses a level. A node takes its left head when:
+
+* both children have a head and the right head is not earlier, or
+* only the left child has a head and the right subtree has no joined leaf, or
+* only the left child has a head and the right lower bound is valid and not earlier.
+
+The right head is taken by the mirror rules, and equal heads leave left first. A single rises one
+level per cycle, so it leaves the root ``log2(NumLinks)`` cycles after it reaches its leaf head
+(five cycles for 32 links) when the watermarks allow it.
+
+Lower bounds
+~~~~~~~~~~~~
+
+Every node registers a lower bound on everything it will still emit, and an active bit that is set
+while its subtree has a joined leaf or a buffered single. The bound is the buffered head when the
+buffer holds one, because the buffer is in time order and never later than anything below it.
+Otherwise it is the earlier of the two child bounds, leaving out a child that is not active. The
+bound is invalid when an active child bound is invalid. For a leaf the bound is ``wmark_o`` and the
+active bit is ``joined_o``.
+
+``out_wmark_o`` takes the root bound whenever it is valid and later than its current value, so it
+never falls even though a leaf watermark can. It lags the leaves by ``log2(NumLinks) + 1`` cycles,
+which only costs latency.
+
+M
+~
+
+The maximum over the joined links' ``last_arrival_i`` is a pipelined tree of registers, one compare
+and one mux per level, followed by one stage that also forms ``peak - 150``. M is then updated in one
+cycle from three results made side by side:
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition
+     - new M
+   * - M invalid
+     - the peak, valid or not
+   * - stall in the previous cycle
+     - the peak when it is later than M + 150, otherwise M + 150
+   * - otherwise
+     - the peak when it is later than M, otherwise M
+
+A stall is a cycle in which no joined link had ``arrival_i`` and at least one joined link had
+``blocked_i``. M never falls and stays valid once valid. It follows a new arrival after
+``log2(NumLinks) + 3`` cycles, and each link registers M again before use.
+
+Assertions
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - checks
+   * - ``merge_out_order``
+     - each output single is not before the previous one
+   * - ``merge_out_above_wmark``
+     - each output single is not before ``out_wmark_o``
+   * - ``merge_wmark_monotone``, ``merge_latest_monotone``
+     - ``out_wmark_o`` and M never fall or lose their valid bit
+   * - ``merge_leaf_joined``
+     - no ready to a link that is not joined
+   * - ``node_left_order``, ``node_right_order``
+     - a node takes the earlier head, left on a tie
+   * - ``ingress_fifo_no_overflow``, ``ingress_fifo_no_underflow``, ``ingress_spare_room``
+     - RAM and spare entries never overflow or underflow
+   * - ``ingress_tready_reset``
+     - ``tready_o`` is low in reset
+   * - ``ingress_head_held``, ``ingress_head_stable``, ``*_out_held``, ``*_out_stable``
+     - valid is held and payload is stable until ready (the ingress head only while running)
+   * - ``ingress_floor_monotone``, ``ingress_accept_above_floor``
+     - the floor never falls while running, and no single is stored below it
+   * - ``ingress_wmark_at_head``
+     - the watermark equals the head time while there is a head
+
+Unit testbench
+--------------
+
+``dv/unit/merge/run.sh`` builds the merge with ``NumLinks`` of 2, 4 and 32 into ``build/merge/`` and
+runs it on fixed seeds with assertions on and a random initial state. The C++ harness models each
+link as the merge sees it: a small FIFO of varying depth, the floor rule, arrivals, blocking and
+heartbeats. Links have random skews, random gaps, coarse times that give ties across links, silent
+spells, links that never join and links that are disabled and enabled again. The output is
+back-pressured at random and held for long spells, so that every link blocks and M advances by
+stalls. Further runs start just below the 2^48 wrap and above 2^47, reset the merge in mid-traffic
+with a head offered in the first cycle after the reset, and keep every link busy with the output
+always ready.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - rule
+   * - order
+     - each output single is not before the previous one
+   * - nothing lost or duplicated
+     - each link's singles leave exactly once and in the order they were handed over, and all of
+       them leave once the links only send heartbeats
+   * - watermark
+     - ``out_wmark_o`` never falls, and no later output single is before it
+   * - M
+     - never falls, and is not below any joined arrival of twelve cycles earlier
+   * - stall advance
+     - M gains at least 1,500 LSB over ten cycles of a long stall
+   * - reset
+     - no output, watermark or M is valid in reset
+   * - rate
+     - with every link busy, at least 98 singles leave per 100 cycles
+
+The script exits with a non-zero status on any failure.

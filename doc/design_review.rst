@@ -134,3 +134,69 @@ known-issues list says so.
        low ``tready``, M advances by 150 LSB, just under one clock period, so it never runs ahead of
        real time.
      - ``all_full_silent``
+   * - R16
+     - Back-pressure turns good singles into late drops. With the output stalled for 20 us, a busy
+       link's FIFO fills and its backlog waits in the module. When the stall ends its FIFO empties
+       between beats, the empty leaf commits ``M - S``, and about 300 of its queued singles are then
+       dropped as late although no module exceeded the skew bound.
+     - critical
+     - A link that has held ``tvalid`` against a low ``tready`` is backlogged until its FIFO is
+       empty with ``tvalid`` low, and a backlogged link never offers ``M - S``.
+     - ``backpressure_stall``
+   * - R17
+     - A late-armed switch could take a cut time below the raw time of a single already calibrated
+       with the old tag, because the merge watermark lags the singles it has passed. The old epoch
+       then closes while that single is in the reorder buffer, and its event follows the marker.
+     - major
+     - The cut time is the raw time of the next single to be calibrated, or the raw watermark when
+       none waits, so it is at or above every old single. A token whose place has been passed goes
+       to the front and still precedes every new-epoch single.
+     - ``switch_late``
+   * - R18
+     - Switch completion was undefined for a switch with no marker and no new frame, and for a gate
+       switch it came while old events were still queued in the histogrammer, which then counted
+       them at the next frame's base.
+     - major
+     - Every switch sends an epoch-close token. Done needs list mode and the histogrammer to have
+       taken it behind every earlier event, and the frame drain for a new frame.
+     - ``switch_table_only``, ``switch_gate``
+   * - R19
+     - M and the floors could fall. Disabling the link that held M lowered ``M - S`` and let a
+       silent link's next single in behind singles already merged, and enabling a link after the
+       only live link was disabled found M invalid.
+     - major
+     - M and every floor are registers that never decrease, and M stays valid once valid.
+     - ``link_enable``, merge unit testbench
+   * - R20
+     - With every link disabled, the singles left in the pipeline have no watermark to release them,
+       and active-bank writes accepted in that state can meet a calibration read on the single-port
+       table bank.
+     - major
+     - Scans end with heartbeats passing the last single by S plus 1 us before links are disabled.
+       Active settings are written only with no single in flight, and a table access that meets a
+       pipeline read is lost, which an assertion reports. No hardware drain was added.
+     - every top-level test ends this way; the collision assertion in the calibration stage
+   * - R21
+     - The histogram latency budget left out the read-after-write wait. A line chosen as a victim
+       before its write-back's B response returns makes the next miss to it wait up to 300 ns for B
+       and 300 ns for the fill, 720 ns past the skew bound against 500 ns.
+     - major
+     - A line whose write-back is not yet acknowledged is not chosen as a victim while another line
+       can be.
+     - histogram latency measurement (not yet built)
+   * - R22
+     - A corrupted single with a large forward step (bit 35 of its time flipped) passes the
+       out-of-order check and moves M by 0.54 s, so every other link's singles become late.
+     - major
+     - A single more than 2^13 LSB after the previous beat is dropped as out of order, because the
+       heartbeat contract keeps consecutive beats within 64 ns. A corrupted heartbeat is still
+       accepted, which the known-issues list records.
+     - ``out_of_order``
+   * - R23
+     - Several register rules were open: a set and a clear of one interrupt in one cycle, the ring
+       level after a clear, ring sizes beyond 31 bits, table index wrap, the number in a marker when
+       ``SWITCH_NUMBER`` changes after arming, and a frame reusing the closed frame's buffer.
+     - minor
+     - Set wins and a level source sets again, ring sizes are 64 bytes to 2^30, the table index wraps
+       in 15 bits, the number is captured at arming, and consecutive frames use different buffers.
+     - ``csr_access``

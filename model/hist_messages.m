@@ -224,8 +224,8 @@ ruleset a: addr_t do
         endif;
       endfor;
       for l: line_t do
-        if !found & lines[l].state = Resident & !lines[l].write_busy
-           & !lines[l].drain then
+        if !found & lines[l].state = Resident & !lines[l].drain
+           & (!lines[l].write_busy | lines[l].unwritten = 0) then
           found := true;
           victim := l;
         endif;
@@ -239,6 +239,14 @@ ruleset a: addr_t do
         endif;
         push_write(lines[victim].tag, lines[victim].data,
                    lines[victim].unwritten, false, victim);
+      endif;
+      -- a clean line may leave with its write outstanding, which then has no owner
+      if lines[victim].write_busy then
+        for s: slot_t do
+          if s < pending_count & pending[s].owned & pending[s].line = victim then
+            pending[s].owned := false;
+          endif;
+        endfor;
       endif;
       clear_line(victim);
       lines[victim].state := Filling;

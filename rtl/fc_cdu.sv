@@ -490,6 +490,7 @@ module fc_cdu
   assign unit_count[CntLate] = '0;
   assign unit_count[CntOutOfOrder] = '0;
   assign unit_count[CntAxiError] = '0;
+  assign unit_count[CntHistLost] = '0;
   assign unit_count[CntLinkDisabled] = '0;
 
   assign unit_irq[IrqSwitchDone] = 1'b0;

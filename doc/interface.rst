@@ -294,7 +294,7 @@ effect. Reserved bits read as zero.
      - ``RING_SIZE``
      - RW
      - 0
-     - 30:5 ring size in bytes, a multiple of 32 from 64 to 2^30. A write clears both ring pointers.
+     - 30:5 ring size in bytes, a multiple of 32 from 64 to 2^30
    * - 0x04C
      - ``RING_WRITE``
      - RO

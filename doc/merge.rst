@@ -15,6 +15,61 @@ compare and no maximum.
 Ingress
 -------
 
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``tvalid_i``, ``tready_o``, ``tdata_i``
+     - in, out, in
+     - 1, 1, 64
+     - AXI4-Stream subordinate, ``tready_o`` a register
+   * - ``enable_i``
+     - in
+     - 1
+     - the link's bit of ``LINK_ENABLE``
+   * - ``skew_i``
+     - in
+     - 20
+     - skew bound S in LSB
+   * - ``latest_i``
+     - in
+     - ``wmark_t``
+     - M from the merge
+   * - ``last_arrival_o``
+     - out
+     - ``wmark_t``
+     - P, valid while joined with a time reference
+   * - ``joined_o``
+     - out
+     - 1
+     - the link takes part in the tree and in M
+   * - ``blocked_o``
+     - out
+     - 1
+     - registered, joined with ``tvalid_i`` high against a low ``tready_o`` in the previous cycle
+   * - ``arrival_o``
+     - out
+     - 1
+     - registered, a beat was accepted on the joined link in the previous cycle
+   * - ``head_valid_o``, ``head_o``, ``head_ready_i``
+     - out, out, in
+     - 1, ``raw_single_t``, 1
+     - FIFO head toward the merge
+   * - ``wmark_o``
+     - out
+     - ``wmark_t``
+     - lower bound on every single the link will still deliver
+   * - ``stat_o``
+     - out
+     - ``link_stat_t``
+     - outcome pulses
+
 Pipeline
 ~~~~~~~~
 
@@ -32,8 +87,8 @@ the FIFO, and heartbeats never reach it.
      - the accepted beat
    * - extension
      - ``check_*_q``, P
-     - beat kind, heartbeat order against P (48-bit compare), single order and time extension
-       (37-bit subtract), crystal range, update of P
+     - beat kind, heartbeat order against P (48-bit compare), single order, forward step under
+       2^13 and time extension (37-bit subtract), crystal range, update of P
    * - floor check
      - ``write_word_q``, ``stat_q``
      - late check against the floor (48-bit compare), outcome pulse
@@ -89,7 +144,7 @@ Outcomes
    * - ``late``
      - a single before the floor
    * - ``out_of_order``
-     - a single or a heartbeat before P
+     - a single or a heartbeat before P, or a single 2^13 LSB or more after P
    * - ``flushed``
      - a stored single discarded after the link was disabled, one per cycle
    * - ``disabled``
@@ -105,6 +160,12 @@ below a watermark already offered. A candidate ``max(P, M - S)`` is formed in tw
 subtract, then the compare), and the floor takes the candidate when it is later, but only in a cycle
 in which the link stores nothing: no single in the floor check or write stage, in the RAM, in a read
 or in the head. The floor never falls while the link runs.
+
+A link becomes backlogged in a cycle in which it holds ``tvalid_i`` high against a low ``tready_o``,
+and stays backlogged until a cycle in which it stores nothing and ``tvalid_i`` is low. While it is
+backlogged the candidate is P alone, because its waiting singles are held back by the block and are
+not late. The backlogged flag is registered, and the candidate follows it one cycle later, which is
+safe because a link that has just been held off stores a full FIFO.
 
 ``wmark_o`` is the head time while there is a head and the floor otherwise. It is invalid while the
 link is not joined or neither value is valid. Between singles the watermark can briefly fall back
@@ -149,24 +210,57 @@ Link enable
      - 0
      - head withheld from the merge, stored singles discarded one per cycle
 
-Enabling a link starts the settle state, and the link accepts singles 64 cycles later. The floor
+The settle state starts one cycle after ``enable_i`` rises, and the link runs 65 cycles after it rises. The floor
 follows M throughout the join state, while the link already takes part in the tree, because singles
 of other links can still pass a node on stale subtree information for a few cycles after the link
 joins. Each such single was accepted before M was sampled for the last time, so it is never later
-than the floor the link starts with. Disabling a running link moves it to the flush state, where
-``joined_o`` and ``head_valid_o`` fall at once. Disabling a link in settle or join returns it to off
-at once.
+than the floor the link starts with. When ``enable_i`` falls, a running link enters the flush state in the next cycle, where
+``joined_o`` and ``head_valid_o`` are low, and a link in settle or join returns to off.
 
 Merge
 -----
+
+Ports
+~~~~~
+
+Every per-link port is a packed array with link k in element k.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``joined_i``, ``last_arrival_i``, ``blocked_i``, ``arrival_i``
+     - in
+     - per link
+     - from each ingress, for M and the stall advance
+   * - ``latest_o``
+     - out
+     - ``wmark_t``
+     - M, a register
+   * - ``leaf_valid_i``, ``leaf_i``, ``leaf_ready_o``, ``leaf_wmark_i``
+     - in, in, out, in
+     - per link
+     - link heads and watermarks. ``leaf_ready_o`` depends on the heads and watermarks in the same
+       cycle.
+   * - ``out_valid_o``, ``out_o``, ``out_ready_i``
+     - out, out, in
+     - 1, ``raw_single_t``, 1
+     - merged stream in raw-time order, valid and data from registers
+   * - ``out_wmark_o``
+     - out
+     - ``wmark_t``
+     - lower bound on every single the merge will still emit, a register
 
 Tree
 ~~~~
 
 Nodes are numbered in heap order. Node 1 is the root, node n has children 2n and 2n + 1, and link k
 is leaf ``NumLinks + k``. Each node compares the heads of its two children and pushes the earlier
-one into a two-entry output buffer (``fc_skid``), so the ready of every node is a register and no
-ready path crosses a level. A node takes its left head when:
+one into a two-entry output buffer (``fc_skid``). The buffer's ready is a register, so the ready a
+node gives its children depends only on its own compare and no ready path crosses a level. A node takes its left head when:
 
 * both children have a head and the right head is not earlier, or
 * only the left child has a head and the right subtree has no joined leaf, or
@@ -245,10 +339,10 @@ Assertions
 Unit testbench
 --------------
 
-``dv/unit/merge/run.sh`` builds the merge with ``NumLinks`` of 2, 4 and 32 into ``build/merge/`` and
-runs it on fixed seeds with assertions on and a random initial state. The C++ harness models each
-link as the merge sees it: a small FIFO of varying depth, the floor rule, arrivals, blocking and
-heartbeats. Links have random skews, random gaps, coarse times that give ties across links, silent
+``dv/unit/merge/run.sh`` builds the merge with ``NumLinks`` of 2, 4 and 32 into ``build/merge/``, or
+into the folder given as its argument, and runs it on fixed seeds with assertions on and a random
+initial state. The C++ harness models each link as the merge sees it: a small FIFO of varying depth,
+the floor rule with backlog, arrivals, blocking and heartbeats. Links have random skews, random gaps, coarse times that give ties across links, silent
 spells, links that never join and links that are disabled and enabled again. The output is
 back-pressured at random and held for long spells, so that every link blocks and M advances by
 stalls. Further runs start just below the 2^48 wrap and above 2^47, reset the merge in mid-traffic

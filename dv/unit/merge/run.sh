@@ -1,0 +1,59 @@
+#!/usr/bin/env bash
+set -euo pipefail
+root="$(cd "$(dirname "$0")/../../.." && pwd)"
+out="$(realpath -m "${1:-$root/build/merge}")"
+here="$root/dv/unit/merge"
+mkdir -p "$out"
+
+sources=(rtl/fc_pkg.sv rtl/fc_skid.sv rtl/fc_merge_node.sv rtl/fc_merge.sv)
+status=0
+
+for links in 2 4 32; do
+  dir="$out/n$links"
+  (cd "$root" && verilator --cc --exe --build --assert -O2 -j 0 \
+    --x-assign unique --x-initial unique \
+    -Wno-fatal -Wno-lint -Wno-style \
+    -Irtl -GNumLinks="$links" --top-module fc_merge \
+    -CFLAGS "-O2 -std=c++17 -DNUM_LINKS=$links" \
+    --Mdir "$dir" -o tb_merge \
+    "${sources[@]}" "$here/tb_merge.cpp") >"$out/build_n$links.log" 2>&1 || {
+    echo "build failed for NumLinks=$links, see $out/build_n$links.log"
+    exit 1
+  }
+done
+
+run() {
+  local links="$1"
+  shift
+  if ! "$out/n$links/tb_merge" +verilator+rand+reset+2 "$@"; then
+    status=1
+  fi
+}
+
+# random traffic on fixed seeds
+for seed in 1 2 3 4 5 6; do
+  run 4 --seed=$seed --cycles=150000 +verilator+seed+$seed
+done
+for seed in 11 12 13; do
+  run 32 --seed=$seed --cycles=60000 +verilator+seed+$seed
+done
+run 2 --seed=21 --cycles=100000 +verilator+seed+21
+
+# times just below the 2^48 wrap and above 2^47
+run 4 --seed=7 --cycles=150000 --start=0xffffffff0000 +verilator+seed+7
+run 32 --seed=14 --cycles=60000 --start=0x900000000000 +verilator+seed+14
+
+# reset in mid-traffic
+run 4 --seed=8 --cycles=150000 --reset-at=70000 +verilator+seed+8
+run 32 --seed=15 --cycles=60000 --reset-at=30000 +verilator+seed+15
+
+# one single per cycle with every link busy
+run 4 --seed=31 --cycles=20000 --saturate +verilator+seed+31
+run 32 --seed=32 --cycles=20000 --saturate +verilator+seed+32
+
+if [ "$status" -ne 0 ]; then
+  echo "merge unit test FAILED"
+else
+  echo "merge unit test passed"
+fi
+exit "$status"

@@ -1,0 +1,546 @@
+module fc_ingress
+  import fc_pkg::*;
+#(
+    parameter int unsigned LinkIndex = 0
+) (
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    tvalid_i,
+    output logic                    tready_o,
+    input  logic        [BeatW-1:0] tdata_i,
+    input  logic                    enable_i,
+    input  logic        [SkewW-1:0] skew_i,
+    input  wmark_t                  latest_i,
+    output wmark_t                  last_arrival_o,
+    output logic                    joined_o,
+    output logic                    blocked_o,
+    output logic                    arrival_o,
+    output logic                    head_valid_o,
+    output raw_single_t             head_o,
+    input  logic                    head_ready_i,
+    output wmark_t                  wmark_o,
+    output link_stat_t              stat_o
+);
+
+  `include "fc_assert.svh"
+
+  localparam int unsigned Depth = 128;
+  localparam int unsigned PtrW = $clog2(Depth);
+  localparam int unsigned CountW = $clog2(Depth + 1);
+  localparam int unsigned SettleCycles = 32;
+  localparam int unsigned SettleW = $clog2(SettleCycles);
+  localparam int unsigned UpperW = TimeW - LowTimeW;
+  localparam int unsigned RestoreW = TimeW - FifoTimeW;
+  localparam int unsigned StepW = 13;
+
+  typedef enum logic [2:0] {
+    LinkOff,
+    LinkSettle,
+    LinkJoin,
+    LinkRun,
+    LinkFlush
+  } link_state_e;
+
+  // link state
+  link_state_e                         state_q;
+  link_state_e                         state_d;
+  logic            [      SettleW-1:0] settle_q;
+  logic                                leaf_empty;
+  logic                                running;
+
+  // beat capture
+  logic                                accept;
+  logic                                beat_valid_q;
+  logic            [        BeatW-1:0] beat_q;
+  logic                                tready_q;
+  logic                                arrival_q;
+  logic                                blocked_q;
+  logic                                backlogged_q;
+
+  // time extension
+  // the reserved bits of both beat kinds are ignored
+  /* verilator lint_off UNUSEDSIGNAL */
+  beat_single_t                        single_in;
+  beat_heartbeat_t                     heartbeat_in;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                reference_q;
+  logic                                reference_d;
+  time_t                               previous_q;
+  time_t                               previous_d;
+  logic            [       LowTimeW:0] low_diff;
+  logic            [       UpperW-1:0] upper_next;
+  time_t                               extended_time;
+  logic                                heartbeat_early;
+  logic                                previous_update;
+  logic                                previous_update_q;
+  link_stat_t                          early_stat;
+
+  // floor check
+  logic                                check_valid_q;
+  time_t                               check_time_q;
+  logic                                check_pileup_q;
+  energy_t                             check_energy_q;
+  logic            [LocalCrystalW-1:0] check_crystal_q;
+  link_stat_t                          check_stat_q;
+  logic                                check_late;
+  logic                                write_request;
+
+  // fifo write
+  logic                                write_valid_q;
+  fifo_word_t                          write_word_q;
+  logic            [         PtrW-1:0] write_ptr_q;
+
+  // fifo read
+  logic            [       CountW-1:0] ram_count_q;
+  logic            [         PtrW-1:0] read_ptr_q;
+  logic                                read_request;
+  logic                                read_pending_q;
+  logic            [        BeatW-1:0] read_data;
+  fifo_word_t                          read_word;
+  raw_single_t                         restored;
+  logic            [     RestoreW-1:0] restore_upper;
+
+  // show-ahead head and its spare entries
+  logic                                head_valid_q;
+  raw_single_t                         head_q;
+  logic                                head_pop;
+  logic                                head_load;
+  logic                                spare_push;
+  logic                                spare_pop;
+  logic                                spare_valid;
+  logic                                spare_ready;
+  raw_single_t                         spare_head;
+  logic            [              1:0] spare_count;
+  logic            [              2:0] queue_used;
+
+  // floor
+  wmark_t                              latest_q;
+  wmark_t                              latest_back_q;
+  wmark_t                              candidate_q;
+  wmark_t                              floor_q;
+  wmark_t                              floor_d;
+  time_t                               lag_q;
+  logic                                lag_valid_q;
+  logic                                lag_lost;
+
+  // outcome pulses
+  link_stat_t                          stat_q;
+  link_stat_t                          stat_d;
+  logic            [         CountW:0] reserved;
+  logic                                tready_d;
+
+  assign running = (state_q == LinkRun);
+  assign accept  = tvalid_i && tready_q;
+
+  // link state
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      LinkOff: begin
+        if (enable_i) begin
+          state_d = LinkSettle;
+        end
+      end
+      LinkSettle: begin
+        if (!enable_i) begin
+          state_d = LinkOff;
+        end else if (settle_q == SettleW'(SettleCycles - 1)) begin
+          state_d = LinkJoin;
+        end
+      end
+      LinkJoin: begin
+        if (!enable_i) begin
+          state_d = LinkOff;
+        end else if (settle_q == SettleW'(SettleCycles - 1)) begin
+          state_d = LinkRun;
+        end
+      end
+      LinkRun: begin
+        if (!enable_i) begin
+          state_d = LinkFlush;
+        end
+      end
+      LinkFlush: begin
+        if (leaf_empty) begin
+          state_d = LinkOff;
+        end
+      end
+      default: state_d = LinkOff;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q  <= LinkOff;
+      settle_q <= '0;
+    end else begin
+      state_q <= state_d;
+      if (state_d != state_q) begin
+        settle_q <= '0;
+      end else begin
+        settle_q <= settle_q + 1'b1;
+      end
+    end
+  end
+
+  assign joined_o = (state_q == LinkJoin) || running;
+
+  // beat capture
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_valid_q <= 1'b0;
+      arrival_q <= 1'b0;
+      blocked_q <= 1'b0;
+    end else begin
+      beat_valid_q <= accept;
+      arrival_q <= accept && joined_o;
+      blocked_q <= tvalid_i && !tready_q && joined_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      beat_q <= tdata_i;
+    end
+  end
+
+  assign arrival_o = arrival_q;
+  assign blocked_o = blocked_q;
+
+  // a link that was held off keeps its backlog in the module, which is not late
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      backlogged_q <= 1'b0;
+    end else if (!running) begin
+      backlogged_q <= 1'b0;
+    end else if (tvalid_i && !tready_q) begin
+      backlogged_q <= 1'b1;
+    end else if (leaf_empty && !tvalid_i) begin
+      backlogged_q <= 1'b0;
+    end
+  end
+
+  // time extension from the previous beat
+  assign single_in = beat_single_t'(beat_q);
+  assign heartbeat_in = beat_heartbeat_t'(beat_q);
+  assign low_diff = {1'b0, single_in.time_low} - {1'b0, previous_q[LowTimeW-1:0]};
+  assign upper_next = previous_q[TimeW-1:LowTimeW] + 1'b1;
+  assign extended_time = {
+    low_diff[LowTimeW] ? upper_next : previous_q[TimeW-1:LowTimeW], single_in.time_low
+  };
+  assign heartbeat_early = time_before(heartbeat_in.module_time, previous_q);
+
+  always_comb begin
+    early_stat = '0;
+    previous_d = previous_q;
+    reference_d = reference_q;
+    previous_update = 1'b0;
+    write_request = 1'b0;
+    if (beat_valid_q) begin
+      if (!running) begin
+        early_stat.disabled = 1'b1;
+      end else if (single_in.kind == BeatReserved2 || single_in.kind == BeatReserved3) begin
+        early_stat.format = 1'b1;
+      end else if (single_in.kind == BeatHeartbeat) begin
+        if (reference_q && heartbeat_early) begin
+          early_stat.out_of_order = 1'b1;
+        end else begin
+          previous_d = heartbeat_in.module_time;
+          reference_d = 1'b1;
+          previous_update = 1'b1;
+        end
+      end else if (!reference_q) begin
+        early_stat.no_reference = 1'b1;
+      end else if (low_diff[LowTimeW-1] || low_diff[LowTimeW-2:StepW] != '0) begin
+        early_stat.out_of_order = 1'b1;
+      end else begin
+        previous_d = extended_time;
+        previous_update = 1'b1;
+        if (single_in.local_index[LocalW-1]) begin
+          early_stat.bad_crystal = 1'b1;
+        end else begin
+          write_request = 1'b1;
+        end
+      end
+    end
+    if (state_q == LinkOff || state_q == LinkSettle) begin
+      reference_d = 1'b0;
+    end else if (lag_lost && !previous_update && !previous_update_q) begin
+      // not within two cycles after P moves, while the registered lag is stale
+      reference_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reference_q <= 1'b0;
+      previous_q <= '0;
+      previous_update_q <= 1'b0;
+    end else begin
+      reference_q <= reference_d;
+      previous_q <= previous_d;
+      previous_update_q <= previous_update;
+    end
+  end
+
+  assign last_arrival_o = '{valid: reference_q && joined_o, value: previous_q};
+
+  // reference lost once the link lags M by more than 2^36
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      latest_q <= '0;
+      lag_q <= '0;
+      lag_valid_q <= 1'b0;
+    end else begin
+      latest_q <= latest_i;
+      lag_q <= latest_q.value - previous_q;
+      lag_valid_q <= latest_q.valid;
+    end
+  end
+
+  assign lag_lost = lag_valid_q && reference_q && !lag_q[TimeW-1] &&
+      (lag_q[TimeW-2:LowTimeW-1] > 1 ||
+       (lag_q[TimeW-2:LowTimeW-1] == 1 && lag_q[LowTimeW-2:0] != '0));
+
+  // floor check
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_valid_q <= 1'b0;
+      check_stat_q  <= '0;
+    end else begin
+      check_valid_q <= write_request;
+      check_stat_q  <= early_stat;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (write_request) begin
+      check_time_q <= extended_time;
+      check_pileup_q <= single_in.pileup;
+      check_energy_q <= single_in.energy;
+      check_crystal_q <= single_in.local_index[LocalCrystalW-1:0];
+    end
+  end
+
+  assign check_late = floor_q.valid && time_before(check_time_q, floor_q.value);
+
+  always_comb begin
+    stat_d = check_stat_q;
+    if (check_valid_q) begin
+      if (!running) begin
+        stat_d.disabled = 1'b1;
+      end else if (check_late) begin
+        stat_d.late = 1'b1;
+      end else begin
+        stat_d.accepted = 1'b1;
+      end
+    end
+    stat_d.flushed = head_pop && !running;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_q <= '0;
+    end else begin
+      stat_q <= stat_d;
+    end
+  end
+
+  assign stat_o = stat_q;
+
+  // fifo write
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_valid_q <= 1'b0;
+      write_ptr_q   <= '0;
+    end else begin
+      write_valid_q <= stat_d.accepted;
+      if (write_valid_q) begin
+        write_ptr_q <= write_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stat_d.accepted) begin
+      write_word_q.pileup <= check_pileup_q;
+      write_word_q.energy <= check_energy_q;
+      write_word_q.local_crystal <= check_crystal_q;
+      write_word_q.time_low <= check_time_q[FifoTimeW-1:0];
+    end
+  end
+
+  fc_ram_1r1w #(
+      .Depth(Depth),
+      .Width(BeatW)
+  ) u_ram (
+      .clk_i       (clk_i),
+      .write_i     (write_valid_q),
+      .write_addr_i(write_ptr_q),
+      .write_data_i(write_word_q),
+      .read_i      (read_request),
+      .read_addr_i (read_ptr_q),
+      .read_data_o (read_data)
+  );
+
+  // fifo read, at most three entries past the ram
+  assign queue_used   = 3'(head_valid_q) + 3'(spare_count) + 3'(read_pending_q);
+  assign read_request = (ram_count_q != '0) && (queue_used <= 3'd2);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ram_count_q <= '0;
+      read_ptr_q <= '0;
+      read_pending_q <= 1'b0;
+    end else begin
+      ram_count_q <= ram_count_q + CountW'(write_valid_q) - CountW'(read_request);
+      if (read_request) begin
+        read_ptr_q <= read_ptr_q + 1'b1;
+      end
+      read_pending_q <= read_request;
+    end
+  end
+
+  // upper time bits come back from P, since the fifo never spans 2^40
+  assign read_word = fifo_word_t'(read_data);
+  assign restore_upper = (read_word.time_low > previous_q[FifoTimeW-1:0]) ?
+      previous_q[TimeW-1:FifoTimeW] - 1'b1 : previous_q[TimeW-1:FifoTimeW];
+
+  always_comb begin
+    restored.raw_time = {restore_upper, read_word.time_low};
+    restored.crystal  = {LinkW'(LinkIndex), read_word.local_crystal};
+    restored.energy   = read_word.energy;
+    restored.pileup   = read_word.pileup;
+  end
+
+  // show-ahead head, refilled from the spare entries first
+  assign head_valid_o = head_valid_q && running;
+  assign head_o = head_q;
+  assign head_pop = head_valid_q && (running ? head_ready_i : state_q == LinkFlush);
+  assign head_load = !head_valid_q || head_pop;
+  assign spare_pop = head_load && spare_valid;
+  assign spare_push = read_pending_q && !(head_load && !spare_valid);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+    end else if (head_load) begin
+      head_valid_q <= spare_valid || read_pending_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (head_load) begin
+      head_q <= spare_valid ? spare_head : restored;
+    end
+  end
+
+  fc_fifo #(
+      .T    (raw_single_t),
+      .Depth(2)
+  ) u_spare (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (spare_push),
+      .in_ready_o (spare_ready),
+      .in_data_i  (restored),
+      .out_valid_o(spare_valid),
+      .out_ready_i(spare_pop),
+      .out_data_o (spare_head),
+      .count_o    (spare_count)
+  );
+
+  assign leaf_empty = !check_valid_q && !write_valid_q && ram_count_q == '0 && !read_pending_q &&
+      !spare_valid && !head_valid_q;
+
+  // floor, committed only while nothing is stored
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      latest_back_q <= '0;
+      candidate_q   <= '0;
+    end else begin
+      latest_back_q.valid <= latest_q.valid;
+      latest_back_q.value <= latest_q.value - TimeW'(skew_i);
+      if (backlogged_q) begin
+        candidate_q <= '{valid: reference_q, value: previous_q};
+      end else if (!reference_q || (latest_back_q.valid && time_before(
+              previous_q, latest_back_q.value
+          ))) begin
+        candidate_q <= latest_back_q;
+      end else begin
+        candidate_q <= '{valid: 1'b1, value: previous_q};
+      end
+    end
+  end
+
+  always_comb begin
+    floor_d = floor_q;
+    unique case (state_q)
+      // follow M while joining, because singles of other links can still pass a node that has not
+      // yet seen this link join
+      LinkJoin: floor_d = latest_q;
+      LinkRun: begin
+        if (leaf_empty && candidate_q.valid && (!floor_q.valid || time_before(
+                floor_q.value, candidate_q.value
+            ))) begin
+          floor_d = candidate_q;
+        end
+      end
+      default:  floor_d = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      floor_q <= '0;
+    end else begin
+      floor_q <= floor_d;
+    end
+  end
+
+  always_comb begin
+    if (!joined_o) begin
+      wmark_o = '0;
+    end else if (head_valid_q) begin
+      wmark_o = '{valid: 1'b1, value: head_q.raw_time};
+    end else begin
+      wmark_o = floor_q;
+    end
+  end
+
+  // tready counts every beat in flight as a possible fifo entry
+  assign reserved = (CountW + 1)'(ram_count_q) + (CountW + 1)'(beat_valid_q) +
+      (CountW + 1)'(check_valid_q) + (CountW + 1)'(write_valid_q) + (CountW + 1)'(accept);
+  assign tready_d = (state_d != LinkRun) || (reserved <= (CountW + 1)'(Depth - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tready_q <= 1'b0;
+    end else begin
+      tready_q <= tready_d;
+    end
+  end
+
+  assign tready_o = tready_q;
+
+  // checks
+`ifndef SYNTHESIS
+  ingress_tready_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !tready_o)
+  else $error("%m: tready high in reset");
+`endif
+
+  `FC_ASSERT(ingress_fifo_no_overflow, write_valid_q |-> ram_count_q < CountW'(Depth))
+  `FC_ASSERT(ingress_fifo_no_underflow, read_request |-> ram_count_q != '0)
+  `FC_ASSERT(ingress_spare_room, spare_push |-> spare_ready)
+  `FC_ASSERT(ingress_head_held, head_valid_o && !head_ready_i |=> head_valid_o || !running)
+  `FC_ASSERT(ingress_head_stable, head_valid_o && !head_ready_i |=> $stable(head_o) || !running)
+  `FC_ASSERT(ingress_wmark_at_head,
+             head_valid_o |-> wmark_o.valid && wmark_o.value == head_o.raw_time)
+  `FC_ASSERT(ingress_floor_monotone, running && $past(running) && $past(floor_q.valid)
+                                     |-> !time_before(floor_q.value, $past(floor_q.value)))
+  `FC_ASSERT(ingress_accept_above_floor, stat_d.accepted && floor_q.valid |-> !time_before(
+                                         check_time_q, floor_q.value))
+
+endmodule

@@ -370,6 +370,13 @@ module fc_cdu
     assign unit_count[CntHistIncr] = '0;
     assign unit_count[CntHistSat] = '0;
     assign hist_lost_amount = '0;
+
+    // the hist outputs of fc_lor and fc_axi_mux have no consumer in this build
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_hist;
+    assign unused_hist = ^{hist_valid, hist_item, hist_aw_ready, hist_w_ready, hist_b_valid,
+                           hist_b, hist_ar_ready, hist_r_valid, hist_r};
+    /* verilator lint_on UNUSEDSIGNAL */
   end
 
   fc_axi_mux u_axi_mux (

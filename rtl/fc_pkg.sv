@@ -298,9 +298,6 @@ package fc_pkg;
     logic                last;
   } axi_rdata_t;
 
-  localparam logic [1:0] RespOkay = 2'b00;
-  localparam logic [1:0] RespSlvErr = 2'b10;
-  localparam logic [1:0] RespDecErr = 2'b11;
 
   // event counter strobes, one bit per reason
   typedef enum int unsigned {

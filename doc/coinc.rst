@@ -154,9 +154,18 @@ first member and a count (kill all) or the member of highest energy, the earlies
 
 A cursor that falls 508 entries behind the writer is pushed forward one entry per cycle, so the
 entry under it is never overwritten. The time of the last entry skipped this way is kept, and every
-later window of that epoch whose start is not after it is marked lost. A lost window gives no
-delayed event and is counted once. A window is also marked lost when it is empty but starts before
-a skipped entry, so the count can exceed the windows that actually had members.
+window of that epoch whose start is not after it is marked lost, unless the cursor had already seen
+the window's end. A lost window gives no
+delayed event and is counted once, in place of the take-all limit. It is not counted when its
+prompt group is over the take-all limit.
+
+*Processing*, section Delayed window, loses a window when its first delayed member lies more than
+512 singles before the opener. The sorter follows that rule outside a band around the limit. A
+window whose first member lies at most 432 singles before the opener is always found, provided the
+group reaches the history stage before 76 more singles have been written after its opener (the
+closed-group queue holds four groups). A window whose first member lies more than 528 singles
+before the opener is always lost. In between, either can happen. An empty window that lies wholly
+among skipped entries is also counted as lost, because the skipped times are not kept.
 
 Hold queue and epoch close
 --------------------------
@@ -206,10 +215,6 @@ Decisions
 
 These cases are not fixed by the specification and are decided here:
 
-* The reserved policy value 3 behaves as take all.
-* A take-all group of more than 16 singles is counted only as a prompt group over the limit. Its
-  delayed window is neither paired nor counted as over.
-* A lost delayed window is counted even when its prompt group is discarded.
 * D must be at least W, as *Fuchu-CDU interface*, section Per-epoch banks requires. With D below W
   the history walk would wait for singles that have not arrived.
 * The cursor of the armed epoch moves back on the rising edge of ``arm``, so ``arm`` may be a level
@@ -218,22 +223,61 @@ These cases are not fixed by the specification and are decided here:
 Checks
 ------
 
-Assertions in the sorter cover: the output epoch order around the close token, valid and payload
-stability on the output and on every internal handshake, a held input valid, every queue against overflow, the hold queue
-holding only new-epoch groups, and each cursor moving forward by at most two entries and staying
-within the ring.
+Assertions in the sorter cover the output epoch order around the close token, valid and payload
+stability on the output and on every internal handshake, a held input valid, every queue against
+overflow, the hold queue holding only new-epoch groups, and each cursor moving forward by at most
+two entries and staying within the ring.
 
 The unit testbench (``dv/unit/coinc``) is a C++ Verilator harness around ``fc_coinc`` with its own
-reference of the prompt and delayed rules. It drives clustered, dense and Poisson streams in order
-with random input gaps and output stalls, directed window-edge pairs (gap W and W - 1), triples,
-groups of 9 and 17, and delayed members at ``t0 - D - 1``, ``t0 - D``, ``t0 - D + W - 1`` and
-``t0 - D + W``, under each policy. Switch tests cut up to four epochs with different W and D into
-the stream, with old and new singles interleaved over the 8 ns band, and check the token position
-and fields. Time starts near 2^48 in some tests to cross the wrap. One test runs the history past
-its depth and checks that every missing delayed window is counted. One test resets the sorter in
-mid-traffic. ``dv/unit/coinc/run.sh`` builds the default build and the build without the delayed
-window into ``build/coinc`` and runs 16 tests with fixed seeds on each.
+reference of the prompt and delayed rules. It drives clustered, bursty and Poisson streams in order
+with random input gaps and output stalls (``long_stalls`` adds stalls of 600 cycles). Directed
+window-edge pairs (gap W and W - 1), triples, groups of 9 and 17, and delayed members at
+``t0 - D - 1``, ``t0 - D``, ``t0 - D + W - 1`` and ``t0 - D + W`` run under each policy
+(``multiples_*``, ``edges_*``). Switch tests cut up to four epochs
+into the stream with old and new singles interleaved over the 8 ns band, and check the position
+and fields of every token. ``hold_fill`` packs new-epoch openers into the band, and
+``switch_delay`` rewrites the delay of a tag before each arming, moving D between 47 ns and 1 us.
+Time starts near 2^48 in some tests to cross the wrap. Three tests run the history past its depth.
+For them the reference marks the delayed events of windows in the band as optional, and bounds the
+loss count from below by the windows certainly lost and from above by those plus every window in
+the band or empty behind it. ``reset_traffic`` resets the sorter in mid-traffic and offers an item
+in the first cycle after the reset. ``dv/unit/coinc/run.sh`` builds the default build and the build
+without the delayed window (into ``build/coinc`` unless given a folder) and runs 22 tests with
+fixed seeds on each. One test runs alone with ``+test=`` and its name.
 
-With one single offered every cycle and no output stall, the sorter accepts 20,000 singles of a
-Poisson stream with a 4.9 ns mean spacing (204 M/s, W = 4 ns) in 20,853 cycles, and of a 2.35 ns
-spacing in 20,448 cycles. Without the delayed window it takes one single every cycle.
+The rate was measured on Poisson streams at W = 4 ns and D = 100 ns with no output stall. The two
+overload tests offer one single every cycle whatever its time, so the held-back cycles show the
+sorter's capacity. ``rate_340`` offers each single once the clock has reached its time (one cycle is
+150.6 LSB), at the qualified rate of a 340 Mcps scan, and records how long a single waited.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stream
+     - build
+     - result
+   * - ``overload_204``
+     - 20,000 singles, 4.9 ns mean spacing, kill all
+     - with delayed window
+     - input held back 842 cycles (0.96 singles per cycle)
+   * - ``overload_204``
+     - as above
+     - without delayed window
+     - input never held back
+   * - ``overload_425``
+     - 20,000 singles, 2.35 ns mean spacing, highest energy
+     - with delayed window
+     - input held back 435 cycles (0.98 singles per cycle)
+   * - ``overload_425``
+     - as above
+     - without delayed window
+     - input never held back
+   * - ``rate_340``
+     - 30,000 singles, 4.9 ns mean spacing (204 M/s), take all
+     - with delayed window
+     - longest wait 20 cycles
+   * - ``rate_340``
+     - as above
+     - without delayed window
+     - longest wait 17 cycles

@@ -1,6 +1,3 @@
--- histogram cache against memory, message level
--- two lines, two addresses, counters saturate at MaxCount
-
 const
   NumLines: 2;
   NumAddrs: 3;
@@ -82,6 +79,7 @@ var
   issued_new: array [addr_t] of boolean;
   incr_left: incr_t;
   errors_left: 0..MaxErrors;
+  resting: boolean;
 
 function sat_add(a: count_t; n: incr_t): count_t;
 begin
@@ -190,6 +188,7 @@ begin
   tokens_left := MaxTokens;
   incr_left := MaxIncr;
   errors_left := MaxErrors;
+  resting := false;
 end;
 
 -- increments
@@ -223,9 +222,17 @@ ruleset a: addr_t do
           victim := l;
         endif;
       endfor;
+      -- a line waiting for its write response only when no other line can go
       for l: line_t do
         if !found & lines[l].state = Resident & !lines[l].drain
-           & (!lines[l].write_busy | lines[l].unwritten = 0) then
+           & !lines[l].write_busy then
+          found := true;
+          victim := l;
+        endif;
+      endfor;
+      for l: line_t do
+        if !found & lines[l].state = Resident & !lines[l].drain
+           & lines[l].unwritten = 0 then
           found := true;
           victim := l;
         endif;
@@ -445,12 +452,14 @@ begin
   draining := false;
 end;
 
+-- the finished system rests here; the flag changes so that this is no deadlock
 rule "quiet"
   incr_left = 0 & tokens_left = 0 & !draining & pending_count = 0
   & write_count = 0 & b_count = 0
   & forall l: line_t do lines[l].state != Filling & lines[l].unwritten = 0 endforall
 ==>
 begin
+  resting := !resting;
 end;
 
 -- ownership

@@ -1,0 +1,414 @@
+Histogrammer
+============
+
+The histogrammer (``fc_hist``) adds one to a 16-bit counter in external memory
+for every coincidence event bound for the histogram. A 32-line write-combining
+cache sits between the event stream and memory. Each line is one 256-bit AXI
+beat of sixteen counters, tagged by its line address and fully associative.
+Increments that hit a resident line are applied in the line data array one per
+cycle. A miss allocates a line at once and sends its fill, and increments that
+arrive while the fill is away are kept in the line as pending counts, which are
+added to the fill data when it returns. A line is written back when its oldest
+unwritten increment has waited the programmed age, stays resident and clean,
+and is replaced without delay when a new address needs it.
+
+The unit is built from the following modules.
+
+=================== ===========================================================
+Module              Contents
+=================== ===========================================================
+``fc_hist``         input queue, tag compare, line table, decide stage, fill
+                    and write queues
+``fc_hist_addr``    bin index and byte address, six pipeline stages and a
+                    two-entry output
+``fc_hist_exec``    execute stage: line data array, bypass, saturating adds
+``fc_hist_pending`` pending-write list of 32 entries with its address compare
+=================== ===========================================================
+
+Ports
+-----
+
+================= ==== ================ =======================================
+Port              Dir  Type             Meaning
+================= ==== ================ =======================================
+``in_valid_i``    in   logic            event or token offered
+``in_i``          in   ``lor_event_t``  addressed event or epoch-close token
+``in_ready_o``    out  logic            low only when the input queue is full,
+                                        and in reset
+``bank_i``        in   ``bank_cfg_t``   both banks, strides and histogram bases
+``cfg_i``         in   ``global_cfg_t`` ``hist_age_cycles``
+``aw_*``          out  ``axi_addr_t``   write-back address, id ``HistWriteId``
+``w_*``           out  ``axi_wdata_t``  write-back data, all 32 strobes, last
+``b_*``           in   ``axi_bresp_t``  write response
+``ar_*``          out  ``axi_addr_t``   fill address, id is the line number
+``r_*``           in   ``axi_rdata_t``  fill data
+``released_o``    out  pulse            the closed epoch is no longer needed
+``frame_done_o``  out  pulse            the closed frame is complete in memory
+``error_o``       out  ``axi_error_t``  SLVERR or DECERR seen on R or B
+``count_incr_o``  out  ``count_step_t`` increments taken this cycle (0 or 1)
+``count_sat_o``   out  ``count_step_t`` increments that found their counter at
+                                        65,535 (0 to 7 a cycle)
+``lost_amount_o`` out  32 bits          increments lost by an error this cycle
+================= ==== ================ =======================================
+
+Every burst has ``len`` 0 and size 32 bytes. W beats leave in AW order, because
+address and data of a write-back are taken from one queue entry.
+
+Bin address
+-----------
+
+Items with ``kind == ItemSingle`` and ``to_hist`` set are increments. Other
+events are taken and dropped at the input. The bin index is
+``plane * stride_plane + view * stride_view + radial * stride_radial + tof``,
+with the strides of ``bank_i[epoch]`` and every product and sum taken modulo
+2^40. The byte address is ``base + 2 * index`` modulo 2^40, where ``base`` is
+``hist_delayed_base`` for delayed events and ``hist_prompt_base`` otherwise and
+its bit 0 is ignored. The line address is bits 39:5 and the counter slot bits
+4:1, and a counter is a little-endian 16-bit word.
+
+Each 32-bit stride is split into halves, so a multiply takes two stages (two
+13 x 16 partial products, then one add). Two further stages add the three
+products and the TOF bin, and the last adds the base. Tokens travel through
+the same stages, so every item keeps its place in the stream.
+
+Cache protocol
+--------------
+
+Line state
+~~~~~~~~~~
+
+Each line holds the following state in flops, next to its data in the line
+data array (``fc_ram_1r1w``, 32 x 256 bits).
+
+=============== ===============================================================
+Field           Meaning
+=============== ===============================================================
+valid           the line owns its tag
+filling         the fill is away and the data array holds pending counts
+write busy      a write-back of this line waits for its response
+drain           the line belongs to a frame being closed
+frame           one bit per epoch tag: the line holds increments of that epoch
+unwritten       increments held by the line and not yet in memory (32 bits)
+age             cycles since the line became dirty
+=============== ===============================================================
+
+A line is dirty when its unwritten count is not zero. It is due when its age
+is at least ``hist_age_cycles``, where 0 is taken as 1.
+
+Decide stage
+~~~~~~~~~~~~
+
+The decide stage performs exactly one operation a cycle, in this order of
+priority:
+
+1. fill return (R),
+2. write response (B),
+3. write-back of a due line, or of a dirty line being drained,
+4. the item from the compare stage.
+
+A write-back needs room in the pending-write list and in the four-entry write
+queue. The item is an increment or a token. An increment that hits a line
+counts one more unwritten increment on it and reads the line for the execute
+stage. An increment that misses allocates a victim and reads it. The execute
+stage adds one to the counter (saturating at 65,535), writes the line back to
+the array, and pushes any write-back data.
+
+Hits therefore run one per cycle, and each fill return, write response and
+write-back takes one cycle from the increment stream.
+
+The line to write back and two victim lines are chosen one cycle ahead from
+the registered line flags, and a choice is checked against the flags again
+in the cycle it is used. A line changed in between is passed over, and the
+second victim serves a miss right behind another miss. This keeps the
+priority encoders out of the decide cycle.
+
+Tag compare and hazards
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The compare stage matches the incoming line address against all 32 tags and
+registers the hit vector. In the same cycle the decide stage may allocate a
+line for the item ahead. The decide stage therefore replaces the hit bit of
+the line allocated in that cycle by the result of comparing the two items'
+addresses, and masks the vector with the current valid bits. This covers both
+an increment to the address just allocated (a hit) and an increment to the
+victim's old address (a miss).
+
+The data array returns the old word when a line is read in the cycle it is
+written. The execute stage keeps the last word it wrote and uses it in place of
+the array output when the lines match. A simulation-only copy of the array in
+flops checks every read against the latest write.
+
+Fills
+~~~~~
+
+A miss allocates a line only when fewer than 24 lines are filling. The fill
+request goes to a queue of line numbers, and a request leaves the queue for the
+AR register only when no entry of the pending-write list has its address,
+because AXI does not order a read against an earlier write. The request at the
+head of the queue holds back those behind it. A fill's id is its line number,
+so fills return in any order.
+
+When the fill returns, each counter becomes the fill value plus its pending
+count, saturated at 65,535. The line is then resident and dirty, and is
+written back in the next free cycle if it is already due.
+
+Write-back and replacement
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A write-back moves the unwritten count of the line into a new pending-write
+list entry, clears the count and sets write busy. The line stays resident and
+takes further increments. A line with a write-back outstanding is not written
+again until the response returns, so there is at most one write of an address
+in flight.
+
+The victim of a miss is the lowest invalid line, else the next line at or
+after a round-robin pointer that is resident, not being drained and without an
+outstanding write, else the next such line that is clean and still waits for
+its write response. The last choice is made only when no other line can go,
+because a later miss to that address must wait for the response before its
+fill. The pointer moves past every resident victim. A dirty victim is written
+back at once (an eviction write). A clean victim with its write outstanding
+leaves that write without an owner. Lines that are filling, being drained, or
+dirty with a write outstanding are never victims, so a miss may wait for a
+fill return or a write response when no line qualifies.
+
+Pending-write list
+~~~~~~~~~~~~~~~~~~
+
+The list holds up to 32 entries in issue order, because every write-back uses
+one AXI id and its responses return in order. An entry keeps the line address,
+the number of increments the write carries, the line that issued it while that
+line still owns the address, and the frame and drain bits.
+
+Frame switch
+------------
+
+A token closes the epoch in its ``epoch`` field. Every item after it carries
+the other tag.
+
+A token without ``new_frame`` continues the frame under the other tag. Each
+line and pending-write entry that holds increments of the closed epoch is moved
+to the other epoch, and ``released_o`` pulses in the cycle after the token is
+taken.
+
+A token with ``new_frame`` starts a drain. Every valid line with increments of
+the closed epoch is marked, and so is every pending-write entry with
+increments of it, including eviction writes of lines already replaced. Marked
+lines are written back at once when dirty, whatever their age, and a marked
+line is invalidated when it is resident, clean and has no write outstanding.
+When no marked line or entry is left, ``frame_done_o`` and ``released_o`` pulse
+together. Clean lines of the closed frame are invalidated too, so a buffer
+used again by a later frame is never hit by stale data.
+
+Increments of the new epoch go on meanwhile in other lines. An increment that
+hits a marked line waits until the line is invalidated and then misses, which
+can only happen when both epochs use the same buffer. A second token waits in
+the decide stage until the drain is done.
+
+Saturation and counts
+---------------------
+
+An increment to a resident counter at 65,535 leaves it there and pulses
+``count_sat_o``. A pending count in a filling line saturates in the same way.
+When a fill returns, the increments that pushed a counter past 65,535 are
+counted as saturated (the fill value plus the pending count, less 65,535),
+summed over the line in a short adder pipeline and reported at up to six a
+cycle after any saturation of the increment path. ``count_incr_o`` counts every
+increment when it is decided.
+
+Errors
+------
+
+An R or B with SLVERR or DECERR pulses ``error_o`` for one cycle with the line's
+byte address (bits 4:0 zero), the id and the response, and ``read`` set for R.
+The block takes a failed write as not having reached memory.
+
+============================= =================================================
+Case                          Outcome
+============================= =================================================
+failed fill                   the line is invalidated, and its unwritten count
+                              (the pending increments) is added to
+                              ``lost_amount_o``
+failed write-back, owner      the carried count and the line's own unwritten
+still holds the address       count are lost, and the line is invalidated,
+                              because its data holds the failed increments
+failed eviction write, or     the carried count is lost
+owner already replaced
+============================= =================================================
+
+A later miss to the address fills from memory again, so memory plus
+``lost_amount_o`` accounts for every increment taken. ``lost_amount_o`` follows
+``error_o`` by one cycle. An increment that
+saturated and was then lost is counted in both ``count_sat_o`` and
+``lost_amount_o``.
+
+Reset
+-----
+
+Reset clears the line table, the queues, the pending-write list and every
+pipeline valid bit, and holds ``in_ready_o``, ``r_ready_o`` and ``b_ready_o``
+low. No AXI valid is driven in reset. The data array is not reset. The first
+item is taken in the first cycle after reset.
+
+Outside reset ``r_ready_o`` and ``b_ready_o`` are high, and every response is
+taken in the cycle it is offered. Fill returns have the first claim on the
+decide stage, so the two-entry R buffer never fills, and the B buffer has an
+entry for every pending write.
+
+Model checking
+--------------
+
+Two Murphi models check the protocol at the smallest size at which requests
+collide: two lines, three line addresses (so that a miss must evict),
+counters that saturate at 2, a pending-write list and write queue of two
+entries, two tokens and up to two errors. ``make model`` runs both with rumur
+(compiled with ``-O2 -mcx16``). Fields of idle lines, entries and messages are
+undefined. A finished run rests in a state that toggles a flag, so that any
+other state without progress is reported as a deadlock.
+
+======================== =========================== ============================
+Model                    Contents                    States (each run is under a
+                                                     minute)
+======================== =========================== ============================
+``hist_messages.m``      cache against memory:       4.0 million
+                         fills, reordered read
+                         data, writes and in-order
+                         responses, error
+                         responses, eviction, age
+                         write-back, the
+                         pending-write list and two
+                         frame tokens
+``hist_pipeline.m``      the compare, decide and     3.4 million, both start
+                         execute stages cycle by     states
+                         cycle, tags, line states,
+                         data array with its
+                         bypass, fill queue,
+                         pending-write list, frame
+                         and drain bits, unwritten
+                         counts, one error, two
+                         tokens
+======================== =========================== ============================
+
+Both models check that valid lines have distinct tags, that no fill of an
+address is sent while a write of it is outstanding, that a response always
+finds the state that expects it, that at frame done the closed frame's
+addresses are neither cached nor being written and hold every counted
+increment, that memory holds exactly the increments taken less those counted
+lost whenever the system is quiet, and that nothing deadlocks. The pipeline
+model also checks that at most one line hits, that the fill count matches the
+filling lines and that saturations are counted exactly. Software is modelled
+as clearing a closed frame's buffer before it is used again, so stale data
+would show as a wrong count.
+
+The models leave out the bin address stages (pure delay), the sixteen slots of
+a line (they never interact), the age counter (one start state makes a dirty line due at
+once, the other lets only drains and evictions write), the round-robin victim
+pointer (the models take the lowest qualifying line), AXI ready back-pressure
+(the queues are modelled instead), the 24-fill limit at full size (one fill
+at a time in the pipeline model), the adder pipeline that reports merged
+saturations, and reset. The message
+model joins AW and W into one message, since both come from one queue entry.
+
+Findings
+~~~~~~~~
+
+The first version of the message model found that frame done could be raised
+while an eviction write of the closed frame was still unanswered. This
+happens when the closed frame's only dirty line is evicted and the fill that
+replaced it fails, so no marked line is left to wait for. The first sizing
+(two lines, two addresses) never evicted, so the models use three addresses.
+With two tokens, the pipeline model's source must follow the rule of the
+register block that a switch is armed only after the last one was released.
+The design still holds a token in the decide stage while a drain is in
+progress, so an early token cannot mix two drains.
+
+Every other guard of the design was checked by removing it from a model and
+seeing the counterexample that follows. Each counterexample is a directed
+unit test.
+
+=========================== ====================================== ====================
+Guard removed               Counterexample                         Unit test
+=========================== ====================================== ====================
+drain bits of pending-write frame done with a closed-frame write   ``drain_evicted``
+entries                     outstanding
+frame bits moved on a       lines of the frame left under the old  ``remap``,
+token without a new frame   tag are not drained                    ``drain_remap``
+hit bit replaced for the    an increment right behind an           ``victim_bypass``
+line just allocated         allocation of its own address takes a
+                            second line
+last-write bypass of the    an increment read through the array    ``hits``,
+data array                  loses its predecessor's update         ``in_flight``
+fill waits on the           a fill overtakes the write of its      ``fill_after_write``
+pending-write list          address
+dirty lines with an         two writes of one address in flight,   ``errors``,
+outstanding write are not   so a failed write is counted lost      ``drain_errors``
+victims                     though a later write carries it
+ownership of an outstanding a failed write drops the line now      ``errors``
+write given up when its     holding another address
+clean line is replaced
+=========================== ====================================== ====================
+
+The pipeline model also showed that the wait of a new-epoch increment on a
+marked line is not needed for correctness. The wait is kept because without
+it a stream of hits to a shared buffer could keep the line dirty and delay
+frame done without bound.
+
+Unit testbench
+--------------
+
+``dv/unit/hist/run.sh`` builds a Verilator harness around ``fc_hist`` (in
+``build/hist``, or the folder given as its argument) and runs it on three
+fixed seeds, with assertions on. The harness has its own memory model with
+random latency (110 to 150 cycles, about 300 ns), read data returned in any
+order, random ready on AR, AW and W, error injection on R and B, and a
+reference model of the bin arithmetic and the counters written from this
+page. Every test also checks that a read and a write of one address are never
+outstanding together, that every response is taken in the cycle it is
+offered, and that no AXI valid or ready is high in reset. A mismatch fails the
+test, and the script exits non-zero. A second argument to the harness binary
+runs one test by name.
+
+==================== ==========================================================
+Test                 Checks
+==================== ==========================================================
+``in_flight``        increments to a line whose fill is in flight
+``hits``             hot lines take one increment a cycle
+``rate``             random misses at 40 M/s, no stall back
+``rate_ready``       as ``rate``, with random AR, AW and W ready
+``saturation``       saturation on hits and in merged fills, exact count
+``victim_bypass``    misses followed at once by the victim's old address
+``fill_after_write`` refills of evicted lines while write responses are held
+``drain``            frame done only with the closed frame in memory, buffers
+                     cleared and used again
+``drain_remap``      tokens without a new frame before the frame switch
+``drain_errors``     as ``drain_remap``, with errors on fills and write-backs
+``drain_evicted``    the closed frame's only dirty line evicted with its write
+                     unanswered and the new fill failed, then the frame switch
+``remap``            a token without a new frame directly before the frame
+                     switch
+``shared_buffer``    both epochs on one buffer
+``arithmetic``       strides and bases at the 2^40 wrap, ignored events
+``age``              counts reach memory by age alone at a low rate
+``errors``           SLVERR and DECERR on fills and write-backs, lost amount
+                     equal to what memory lacks, every error reported
+``reset``            reset in mid-traffic, AXI valid low in reset, new traffic
+                     from the first cycle after
+==================== ==========================================================
+
+Measured results
+~~~~~~~~~~~~~~~~
+
+===================================== =========================================
+Measurement                           Result (three seeds)
+===================================== =========================================
+hits                                  4,000 in 3,999 cycles, no stall
+random misses at 40 M/s, 300 ns       no stall cycle, up to 24 fills in flight
+as above, with random AXI ready       no stall cycle, up to 24 fills in flight
+increment taken to count in memory    at most 860 ns at 40 M/s and at a low
+                                      rate, with an age of 42 cycles (100 ns)
+===================================== =========================================
+
+The fill limit of 24 is reached at the peaks of the random arrivals, and the
+16-entry input queue absorbs them. The latency is measured to the moment the
+memory model applies the write, and it includes one fill and one write round
+trip.

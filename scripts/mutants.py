@@ -64,14 +64,22 @@ def candidate_lines():
         path = os.path.join("rtl", name)
         if not name.endswith(".sv") or unit_of(path) is None:
             continue
+        reset_depth = 0
         with open(path) as handle:
             for number, text in enumerate(handle, start=1):
                 code = text.split("//")[0]
                 stripped = code.strip()
+                # reset branches only load constants, so their lines are left out
+                if reset_depth:
+                    reset_depth += stripped.count("begin") - len(re.findall(r"\bend\b", stripped))
+                    continue
+                if re.match(r"if \(!rst_ni\) begin", stripped):
+                    reset_depth = 1
+                    continue
                 if not stripped or stripped.startswith(("`", "input", "output", "logic", "parameter",
                                                         "localparam", "import", "module", "typedef")):
                     continue
-                if "assert" in code or "cover" in code:
+                if "assert" in code or "cover" in code or "$" in code:
                     continue
                 if mutate(code) is None:
                     continue
@@ -120,22 +128,32 @@ def draw(count):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     pool = [entry for entry in candidate_lines() if (entry[0], str(entry[1])) not in taken]
-    keys = [f"{path}:{number}" for path, number, _, _ in pool]
-    order = shuffled(keys)
     lookup = {f"{path}:{number}": (path, number, kind, text) for path, number, kind, text in pool}
-    want = {"control": count // 2, "data": count - count // 2}
-    next_id = max([int(row["id"]) for row in rows], default=0) + 1
+    order = shuffled(sorted(lookup))
+    # round robin over units, alternating control and data, each from the shuffled order
+    by_unit = {}
     for key in order:
         path, number, kind, text = lookup[key]
-        if want[kind] == 0:
+        by_unit.setdefault(unit_of(path)[0], []).append(lookup[key])
+    units = shuffled(sorted(by_unit))
+    want = {"control": count // 2, "data": count - count // 2}
+    next_id = max([int(row["id"]) for row in rows], default=0) + 1
+    turn = 0
+    while any(want.values()) and any(by_unit.values()):
+        kind_wanted = "control" if turn % 2 == 0 else "data"
+        if want[kind_wanted] == 0:
+            kind_wanted = "data" if kind_wanted == "control" else "control"
+        unit = units[turn % len(units)]
+        turn += 1
+        candidates = [entry for entry in by_unit[unit] if entry[2] == kind_wanted]
+        if not candidates:
             continue
+        path, number, kind, text = candidates[0]
+        by_unit[unit].remove(candidates[0])
         want[kind] -= 1
-        unit, test = unit_of(path)
         rows.append({"id": next_id, "unit": unit, "file": path, "line": number, "class": kind,
-                     "old": text.strip(), "new": mutate(text).strip(), "test": test})
+                     "old": text.strip(), "new": mutate(text).strip(), "test": unit_of(path)[1]})
         next_id += 1
-        if not any(want.values()):
-            break
     write_table(rows)
     print(f"{len(rows)} rows in {TABLE}")
 
@@ -170,6 +188,14 @@ def run(build, units):
                 shutil.copytree(item, os.path.join(copy, item))
         if not apply(row, copy):
             print(f"mutant {row['id']}: line changed, row must be redrawn")
+            survivors.append(row)
+            continue
+        # a mutant that does not elaborate is no kill, and its row leaves the table
+        elaborate = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                                    "-f", "rtl/fc_cdu.f", "--top-module", "fc_cdu"],
+                                   cwd=copy, capture_output=True, text=True)
+        if elaborate.returncode != 0:
+            print(f"mutant {row['id']}: does not build, row must leave the table")
             survivors.append(row)
             continue
         kind, name = row["test"].split(":", 1)

@@ -178,7 +178,7 @@ module fc_csr
   time_t                                    switch_time_q;
   logic        [ SwitchNumW-1:0]            switch_number_q;
   logic        [      AddrW-1:5]            ring_base_q;
-  logic        [           31:5]            ring_size_q;
+  logic        [           30:5]            ring_size_q;
   logic                                     ring_read_lap_q;
   logic        [           30:3]            ring_read_offset_q;
   logic        [           30:3]            ring_level_q;
@@ -247,7 +247,7 @@ module fc_csr
       unique case (paddr_i[15:12])
         4'h0: begin
           unique case (paddr_i[9:8])
-            2'b00: decode_reg = global_reg(paddr_i[7:0]);
+            2'b00: decode_reg = global_reg({paddr_i[7:2], 2'b00});
             2'b01: begin
               if (paddr_i[7:2] < 6'(NumCounters)) begin
                 decode_reg = RegCounter;
@@ -295,7 +295,7 @@ module fc_csr
       RegCutTimeHi: decode_data = 32'(cut_time_q[TimeW-1:32]);
       RegRingBaseLo: decode_data = {ring_base_q[31:5], 5'b0};
       RegRingBaseHi: decode_data = 32'(ring_base_q[AddrW-1:32]);
-      RegRingSize: decode_data = {ring_size_q, 5'b0};
+      RegRingSize: decode_data = {1'b0, ring_size_q, 5'b0};
       RegRingWrite: decode_data = {ring_write_lap_i, ring_write_offset_i[30:0]};
       RegRingRead: decode_data = {ring_read_lap_q, ring_read_offset_q, 3'b0};
       RegRingLevel: decode_data = {1'b0, ring_level_q, 3'b0};
@@ -567,7 +567,7 @@ module fc_csr
 
         // a new ring size restarts the ring from its base
         RegRingSize: begin
-          ring_size_q <= written[31:5];
+          ring_size_q <= written[30:5];
           ring_read_lap_q <= 1'b0;
           ring_read_offset_q <= '0;
         end
@@ -652,7 +652,7 @@ module fc_csr
     global_cfg_o.flush_cycles = (flush_q == '0) ? FlushW'(1) : flush_q;
     global_cfg_o.hist_age_cycles = (age_q == '0) ? AgeW'(1) : age_q;
     global_cfg_o.ring_base = {ring_base_q, 5'b0};
-    global_cfg_o.ring_size = {ring_size_q, 5'b0};
+    global_cfg_o.ring_size = {1'b0, ring_size_q, 5'b0};
     global_cfg_o.ring_read_lap = ring_read_lap_q;
     global_cfg_o.ring_read_offset = {1'b0, ring_read_offset_q, 3'b0};
     global_cfg_o.ring_threshold = {1'b0, ring_level_q, 3'b0};

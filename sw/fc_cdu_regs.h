@@ -69,7 +69,7 @@
 #define FC_CDU_RING_BASE_HI_MASK           0x000000ffu
 
 #define FC_CDU_RING_SIZE                   0x048u
-#define FC_CDU_RING_SIZE_MASK              0xffffffe0u
+#define FC_CDU_RING_SIZE_MASK              0x7fffffe0u
 
 #define FC_CDU_RING_WRITE                  0x04cu
 #define FC_CDU_RING_WRITE_LAP_SHIFT        31

@@ -11,8 +11,11 @@ namespace {
 
 constexpr int64_t kLow37 = int64_t(1) << 37;
 constexpr int64_t kLag = int64_t(1) << 36;
+constexpr int64_t kForwardLimit = int64_t(1) << 13;
 constexpr int64_t kCalSlack = 256;
 constexpr size_t kHistory = 512;
+constexpr size_t kHistoryExactBelow = 432;
+constexpr size_t kHistoryExactAbove = 528;
 constexpr size_t kTakeAllLimit = 16;
 
 int64_t sign_extend(uint64_t value, int bits) {
@@ -88,6 +91,14 @@ const char* fate_name(Fate fate) {
   return "?";
 }
 
+Global Global::from_build(uint32_t build_register) {
+  Global global;
+  global.num_links = std::clamp(int(build_register & 0xFF), 1, kMaxLinks);
+  global.hist_en = (build_register >> 8) & 1;
+  global.delayed_en = (build_register >> 9) & 1;
+  return global;
+}
+
 bool Warnings::clean() const {
   return late_ambiguous == 0 && epoch_ambiguous == 0 && !reorder_overflow_possible &&
          !history_near_limit && !reference_loss_ambiguous && !late_arm_ambiguous &&
@@ -156,10 +167,26 @@ Model::Model(const Global& global) : global_(global) {
   epoch_table_.push_back(0);
   for (auto& table : tables_) table.resize(kCrystals);
   for (int link = 0; link < kMaxLinks; ++link)
-    links_[link].enabled = link < global_.num_links && ((global_.link_enable >> link) & 1);
+    links_[link].enabled = (global_.link_enable >> link) & 1;
   counters_.known.fill(true);
-  for (int i : {kCntRecordsDrop, kCntRecordsLost, kCntHistLost, kCntAxiError})
-    counters_.known[i] = false;
+  for (int i : {kCntRecordsDrop, kCntRecordsLost, kCntAxiError}) counters_.known[i] = false;
+  apply_build();
+}
+
+void Model::set_build(uint32_t build_register) {
+  Global build = Global::from_build(build_register);
+  if (seq_ > 0) warnings_.notes.push_back("build options changed after the first beat");
+  global_.num_links = build.num_links;
+  global_.hist_en = build.hist_en;
+  global_.delayed_en = build.delayed_en;
+  apply_build();
+}
+
+// without the histogrammer no increment can be lost, so COUNT[23] is known to stay zero
+void Model::apply_build() {
+  global_.num_links = std::clamp(global_.num_links, 1, kMaxLinks);
+  for (int link = global_.num_links; link < kMaxLinks; ++link) links_[link].enabled = false;
+  counters_.known[kCntHistLost] = !global_.hist_en;
 }
 
 int64_t Model::unwrap(uint64_t time48) const {
@@ -197,7 +224,7 @@ int Model::active_table_bank() const { return epoch_table_.back(); }
 
 void Model::set_table(int select, unsigned crystal, uint64_t entry) {
   int physical = select == kActive ? active_table_bank() : 1 - active_table_bank();
-  if (crystal >= unsigned(kCrystals)) return;
+  if (crystal >= unsigned(global_.num_links) * 1024) return;
   tables_[physical][crystal].push_back(TableWrite{seq_, entry});
 }
 
@@ -349,7 +376,7 @@ void Model::beat(int link, uint64_t tdata) {
     single.fate = Fate::kNoReference;
   } else {
     int64_t step = sign_extend(single.low_time - uint64_t(state.p), 37);
-    if (step < 0) {
+    if (step < 0 || step >= kForwardLimit) {
       single.fate = Fate::kOutOfOrder;
     } else {
       raw = state.p + step;
@@ -603,18 +630,18 @@ void Model::delayed_events(const std::vector<size_t>& group, const Bank& bank, u
                         stream_time_.begin());
   size_t last = size_t(std::lower_bound(stream_time_.begin(), stream_time_.end(), high) -
                        stream_time_.begin());
-  if (first >= last) return;
 
-  // history holds the last 512 singles before the opener
-  for (size_t pos = first; pos < last; ++pos) {
-    if (pos >= opener_pos) continue;
-    size_t distance = opener_pos - pos;
-    if (distance + 80 > kHistory && distance <= kHistory + 16) warnings_.history_near_limit = true;
+  // window start, the first member or else the first single at or after t0 - D
+  size_t distance = first < opener_pos ? opener_pos - first : 0;
+  if (distance >= kHistoryExactBelow && distance <= kHistoryExactAbove) {
+    warnings_.history_near_limit = true;
+    ++warnings_.history_ambiguous;
   }
-  if (first < opener_pos && opener_pos - first > kHistory) {
+  if (distance > kHistory) {
     ++counters_.global[kCntHistoryLost];
     return;
   }
+  if (first >= last) return;
 
   auto emit = [&](size_t member, size_t delayed) {
     candidate(true, member, delayed, cal_unwrapped_[delayed] + delay - cal_unwrapped_[member],

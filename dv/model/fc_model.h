@@ -101,12 +101,17 @@ struct CalEntry {
   uint64_t to_u64() const;
 };
 
+// build options follow HistEn and DelayedEn of the block under test. A bench passes them here at
+// construction, or hands the BUILD register value to Model::set_build before the first beat.
 struct Global {
   int num_links = 32;
   bool hist_en = true;
   bool delayed_en = true;
   uint32_t link_enable = 0;
   uint32_t skew = 128000;
+
+  // BUILD fields 7:0 NumLinks, 8 HistEn, 9 DelayedEn
+  static Global from_build(uint32_t build_register);
 };
 
 // selectors as seen by software: 0x1000 and TABLE_ADDR[15] = 0, or 0x2000 and TABLE_ADDR[15] = 1
@@ -232,6 +237,8 @@ struct Warnings {
   bool late_arm_ambiguous = false;
   bool enable_change_mid_run = false;
   size_t unwritten_table_entries = 0;
+  // delayed windows whose start lies 432 to 528 singles before the opener
+  size_t history_ambiguous = 0;
   std::vector<std::string> notes;
   bool clean() const;
 };
@@ -239,6 +246,11 @@ struct Warnings {
 class Model {
  public:
   explicit Model(const Global& global = Global());
+
+  // build options from the BUILD register, before the first beat and before set_link_enable.
+  // Links at or above NumLinks are disabled, and reset keeps the build.
+  void set_build(uint32_t build_register);
+  const Global& build() const { return global_; }
 
   // configuration, called at its place in the beat order. A single sees the table and bank
   // contents as of its own beat or the arming of its epoch, whichever came later, because a
@@ -305,6 +317,7 @@ class Model {
     int64_t floor = 0;       // set at enable
   };
 
+  void apply_build();
   int64_t unwrap(uint64_t time48) const;
   void update_m();
   const Bank& bank_for(unsigned epoch, uint64_t seq) const;

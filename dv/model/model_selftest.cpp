@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <array>
 #include <chrono>
 #include <memory>
 #include <cstdio>
@@ -67,6 +68,7 @@ Bank open_bank(unsigned policy) {
 // one scan on every link, identity tables in both banks
 struct Scan {
   Model model;
+  std::array<uint64_t, kMaxLinks> last_time{};
 
   explicit Scan(const Bank& bank, uint64_t start = kStart) : model(make_global()) {
     model.set_bank(kActive, bank);
@@ -86,10 +88,23 @@ struct Scan {
   }
 
   void all_heartbeats(uint64_t time) {
-    for (int link = 0; link < kMaxLinks; ++link) model.beat(link, heartbeat(time));
+    for (int link = 0; link < kMaxLinks; ++link) {
+      model.beat(link, heartbeat(time));
+      last_time[link] = time & kTimeMask;
+    }
+  }
+
+  // a heartbeat ahead of a single that would break the 64 ns heartbeat contract. Times behind
+  // the link are left alone, so tests can still send out-of-order beats.
+  void keep_alive(unsigned link, uint64_t time) {
+    uint64_t step = (time - last_time[link]) & kTimeMask;
+    if (step >> 47) return;
+    if (step >= 64 * kNs) model.beat(int(link), heartbeat(time));
+    last_time[link] = time & kTimeMask;
   }
 
   void single(unsigned link, unsigned ring, unsigned offset, uint64_t time, unsigned energy = 511) {
+    keep_alive(link, time);
     model.beat(int(link), single_beat(time, local_index(ring, offset), energy));
   }
 
@@ -431,6 +446,71 @@ void test_time_extension() {
   EXPECT_EQ(model.counters().link_loss[0], 3);
 }
 
+// a single more than 2^13 - 1 LSB ahead of its link is out of order and leaves P alone
+
+void test_forward_jump() {
+  Bank bank = open_bank(kTakeAll);
+  {
+    Scan scan(bank);
+
+    // d = 8191 passes, d = 8192 from the new P does not
+    scan.model.beat(0, single_beat(kStart + 8191, local_index(0, 0), 511));
+    uint64_t m_before = scan.model.m_time();
+    scan.model.beat(0, single_beat(kStart + 8191 + 8192, local_index(0, 1), 511));
+    EXPECT_EQ(scan.model.m_time(), m_before);
+    scan.model.beat(0, single_beat(kStart + 8191 + 1000, local_index(0, 2), 511));
+
+    // a jump just short of 2^36, and one with bit 10 set, which rule 4 decides first
+    scan.model.beat(1, single_beat(kStart + (uint64_t(1) << 36) - 1, 0, 511));
+    scan.model.beat(2, single_beat(kStart + 20000, 0x400, 511));
+
+    // a heartbeat far ahead is taken, and the next single extends from it
+    scan.model.beat(3, heartbeat(kStart + 50000));
+    scan.model.beat(3, single_beat(kStart + 50010, 0, 511));
+    EXPECT_EQ(scan.model.m_time(), kStart + 50010);
+    scan.end(kStart + 20000 * kNs);
+
+    const auto& singles = scan.model.singles();
+    EXPECT_EQ(singles.size(), 6u);
+    if (singles.size() == 6) {
+      EXPECT_TRUE(singles[0].fate == Fate::kKept);
+      EXPECT_EQ(singles[0].raw_time, kStart + 8191);
+      EXPECT_TRUE(singles[1].fate == Fate::kOutOfOrder);
+      EXPECT_TRUE(singles[2].fate == Fate::kKept);
+      EXPECT_EQ(singles[2].raw_time, kStart + 9191);
+      EXPECT_TRUE(singles[3].fate == Fate::kOutOfOrder);
+      EXPECT_TRUE(singles[4].fate == Fate::kOutOfOrder);
+      EXPECT_TRUE(singles[5].fate == Fate::kKept);
+      EXPECT_EQ(singles[5].raw_time, kStart + 50010);
+    }
+    EXPECT_EQ(scan.count(kCntOutOfOrder), 3);
+    EXPECT_EQ(scan.count(kCntBadCrystal), 0);
+    EXPECT_EQ(scan.count(kCntMerged), 3);
+    EXPECT_EQ(scan.model.counters().link_loss[0], 1);
+    EXPECT_EQ(scan.model.counters().link_singles[0], 2);
+    EXPECT_EQ(scan.model.counters().link_loss[1], 1);
+    EXPECT_EQ(scan.model.counters().link_loss[2], 1);
+    EXPECT_EQ(scan.model.irq_raw() & 0x80u, 0x80u);
+  }
+
+  // across the 37-bit wrap: P low is 2^37 - 50, so low 8142 is d = 8192 and low 8141 is 8191
+  {
+    uint64_t start = (uint64_t(3) << 37) - 50;
+    Scan scan(bank, start);
+    scan.model.beat(0, single_beat(8142, 0, 511));
+    scan.model.beat(0, single_beat(8141, 0, 511));
+    scan.end(start + 20000 * kNs);
+    const auto& singles = scan.model.singles();
+    EXPECT_EQ(singles.size(), 2u);
+    if (singles.size() == 2) {
+      EXPECT_TRUE(singles[0].fate == Fate::kOutOfOrder);
+      EXPECT_TRUE(singles[1].fate == Fate::kKept);
+      EXPECT_EQ(singles[1].raw_time, (uint64_t(3) << 37) + 8141);
+    }
+    EXPECT_EQ(scan.count(kCntOutOfOrder), 1);
+  }
+}
+
 // late singles against M - S
 
 void test_late() {
@@ -644,7 +724,9 @@ void test_calibration() {
   EXPECT_EQ(scan.count(kCntEnergyWindow), 1);
 }
 
-// delayed history of 512 singles, counted once per window
+// delayed history of 512 singles, counted once per window. Every window starts at the first
+// single, so filler i sits i + 1 singles after the start of its own empty window and the opener
+// fillers + 1 after its member.
 
 void test_history() {
   for (unsigned fillers : {400u, 450u, 600u}) {
@@ -654,18 +736,114 @@ void test_history() {
     Scan scan(bank);
     uint64_t t0 = kStart + 3000 * kNs;
 
-    // fillers 100 LSB apart pair with nothing, and their delayed windows are empty
     scan.single(1, 0, 0, t0 - 64000);
     for (unsigned i = 0; i < fillers; ++i) scan.single(2 + i % 8, 0, i % 16, t0 - 64000 + 100 * (i + 1));
     scan.single(0, 0, 0, t0);
     scan.end(t0 + 20000 * kNs);
 
-    // the delayed member sits fillers + 1 singles before the opener
-    bool lost = fillers + 1 > 512;
-    EXPECT_EQ(scan.count(kCntHistoryLost), lost ? 1 : 0);
-    EXPECT_EQ(scan.count(kCntDelayeds), lost ? 0 : 1);
+    // fillers beyond 512 lose their empty windows, and the band 432 to 528 is not exact
+    unsigned lost_fillers = fillers > 512 ? fillers - 512 : 0;
+    bool opener_lost = fillers + 1 > 512;
+    size_t ambiguous = 0;
+    for (unsigned distance = 1; distance <= fillers + 1; ++distance)
+      ambiguous += distance >= 432 && distance <= 528;
+    EXPECT_EQ(scan.count(kCntHistoryLost), lost_fillers + (opener_lost ? 1 : 0));
+    EXPECT_EQ(scan.count(kCntDelayeds), opener_lost ? 0 : 1);
     EXPECT_EQ(scan.count(kCntPrompts), 0);
-    EXPECT_EQ(scan.model.warnings().history_near_limit, fillers == 450);
+    EXPECT_EQ(scan.model.warnings().history_ambiguous, ambiguous);
+    EXPECT_EQ(scan.model.warnings().history_near_limit, fillers >= 431);
+  }
+}
+
+// one window far from its start among windows that start close by. A burst of singles inside
+// one prompt window opens only one window, so the opener's distance jumps past the band.
+
+struct BurstScan {
+  std::unique_ptr<Scan> scan;
+  uint64_t t0 = kStart + 3000 * kNs;
+  static constexpr uint64_t kDelay = 64000;
+
+  BurstScan(unsigned policy, unsigned members, unsigned burst, bool empty_window) {
+    Bank bank = open_bank(policy);
+    bank.window = 512;
+    bank.delay = kDelay;
+    scan = std::make_unique<Scan>(bank);
+    uint64_t start = t0 - kDelay;
+
+    // delayed members 8 LSB apart, or one single just past the window end
+    if (empty_window)
+      scan->single(0, 1, 0, start + 612);
+    else
+      for (unsigned i = 0; i < members; ++i) scan->single(i, 1, 0, start + 10 + 8 * i);
+
+    // burst 1000 LSB after the window, eight singles per LSB on links 17 to 24
+    for (unsigned i = 0; i < burst; ++i)
+      scan->single(17 + i % 8, 2, i % 16, start + 1000 + i / 8, 400 + i % 7);
+
+    scan->single(30, 0, 0, t0);
+    scan->end(t0 + 20000 * kNs);
+  }
+
+  uint64_t count(int counter) const { return scan->count(counter); }
+  const Warnings& warnings() const { return scan->model.warnings(); }
+};
+
+void test_history_start() {
+  // one member: lost past 512, flagged from 432 to 528
+  for (unsigned policy : {kTakeAll, kKillAll, kHighestEnergy}) {
+    for (unsigned burst : {400u, 450u, 511u, 512u, 600u}) {
+      BurstScan run(policy, 1, burst, false);
+      size_t distance = burst + 1;
+      bool lost = distance > 512;
+      bool ambiguous = distance >= 432 && distance <= 528;
+      EXPECT_EQ(run.count(kCntHistoryLost), lost ? 1 : 0);
+      EXPECT_EQ(run.count(kCntDelayeds), lost ? 0 : 1);
+      EXPECT_EQ(run.count(kCntDelayedOver), 0);
+      EXPECT_EQ(run.warnings().history_near_limit, ambiguous);
+      EXPECT_EQ(run.warnings().history_ambiguous, ambiguous ? 1u : 0u);
+
+      // the burst is one prompt group: take all discards it, highest energy keeps one pair
+      EXPECT_EQ(run.count(kCntPromptOver), policy == kTakeAll ? 1 : 0);
+      EXPECT_EQ(run.count(kCntPrompts), policy == kHighestEnergy ? 1 : 0);
+      EXPECT_TRUE(!run.warnings().reorder_overflow_possible);
+    }
+  }
+
+  // an empty window starts at the first single at or after t0 - D
+  for (unsigned burst : {400u, 500u, 600u}) {
+    BurstScan run(kKillAll, 0, burst, true);
+    size_t distance = burst + 1;
+    EXPECT_EQ(run.count(kCntHistoryLost), distance > 512 ? 1 : 0);
+    EXPECT_EQ(run.count(kCntDelayeds), 0);
+    EXPECT_EQ(run.warnings().history_ambiguous, (distance >= 432 && distance <= 528) ? 1u : 0u);
+  }
+
+  // a lost window of 17 members is counted as lost, never as a take-all overflow. The 17
+  // members are a prompt group over 16 too, whose own window goes with it.
+  {
+    BurstScan run(kTakeAll, 17, 600, false);
+    EXPECT_EQ(run.count(kCntHistoryLost), 1);
+    EXPECT_EQ(run.count(kCntDelayedOver), 0);
+    EXPECT_EQ(run.count(kCntPromptOver), 2);
+    EXPECT_EQ(run.count(kCntDelayeds), 0);
+    EXPECT_TRUE(run.warnings().clean());
+  }
+  {
+    BurstScan run(kTakeAll, 17, 0, false);
+    EXPECT_EQ(run.count(kCntHistoryLost), 0);
+    EXPECT_EQ(run.count(kCntDelayedOver), 1);
+    EXPECT_EQ(run.count(kCntPromptOver), 1);
+    EXPECT_TRUE(run.warnings().clean());
+  }
+
+  // kill all and highest energy keep no size limit, so 17 members lost count the same
+  for (unsigned policy : {kKillAll, kHighestEnergy}) {
+    BurstScan run(policy, 17, 600, false);
+    EXPECT_EQ(run.count(kCntHistoryLost), 1);
+    EXPECT_EQ(run.count(kCntDelayeds), 0);
+    BurstScan kept(policy, 17, 300, false);
+    EXPECT_EQ(kept.count(kCntHistoryLost), 0);
+    EXPECT_EQ(kept.count(kCntDelayeds), policy == kHighestEnergy ? 1 : 0);
   }
 }
 
@@ -728,8 +906,8 @@ void test_links_and_options() {
     model.set_bank(kActive, delayed);
     for (unsigned crystal = 0; crystal < unsigned(kCrystals); ++crystal)
       model.set_table(kActive, crystal, plain_entry().to_u64());
-    for (int link = 0; link < kMaxLinks; ++link) model.beat(link, heartbeat(kStart));
     uint64_t t0 = kStart + 1000 * kNs;
+    for (int link = 0; link < kMaxLinks; ++link) model.beat(link, heartbeat(t0 - 2000));
     model.beat(5, single_beat(t0 - 1000, 0, 511));
     model.beat(0, single_beat(t0, 0, 511));
     model.beat(16, single_beat(t0 + 20, 0, 511));
@@ -763,6 +941,125 @@ void test_links_and_options() {
     EXPECT_EQ(model.singles()[0].cal_time, kStart + 117);
     EXPECT_EQ(model.warnings().unwritten_table_entries, 0u);
   }
+}
+
+// HistEn = 0 and DelayedEn = 0, from the constructor and from the BUILD register
+
+void test_build_options() {
+  Bank bank = open_bank(kTakeAll);
+  bank.control = 0xF00;
+  bank.delay = 1000;
+  bank.hist_delayed_base = 0x100000;
+
+  // a prompt pair, a delayed pair, a take-all delayed window over 16 and a lost window
+  auto drive = [&](Model& model) {
+    model.set_bank(kActive, bank);
+    model.set_bank(kShadow, bank);
+    for (unsigned crystal = 0; crystal < unsigned(kCrystals); ++crystal) {
+      model.set_table(kActive, crystal, plain_entry().to_u64());
+      model.set_table(kShadow, crystal, plain_entry().to_u64());
+    }
+    model.set_link_enable(0xFFFFFFFFu);
+    uint64_t t0 = kStart + 1000 * kNs;
+    for (int link = 0; link < kMaxLinks; ++link) model.beat(link, heartbeat(t0 - 2000));
+    model.beat(5, single_beat(t0 - 1000, 0, 511));
+    model.beat(0, single_beat(t0, 0, 511));
+    model.beat(16, single_beat(t0 + 20, 0, 511));
+
+    uint64_t t1 = t0 + 100 * kNs;
+    for (int link = 0; link < kMaxLinks; ++link) model.beat(link, heartbeat(t1 - 2000));
+    for (unsigned i = 0; i < 17; ++i) model.beat(int(i), single_beat(t1 - 1000 + 8 * i, 16, 511));
+    model.beat(20, single_beat(t1, 0, 511));
+
+    uint64_t t2 = t1 + 100 * kNs;
+    for (int link = 0; link < kMaxLinks; ++link) model.beat(link, heartbeat(t2 - 2000));
+    model.beat(21, single_beat(t2 - 1000 + 10, 0, 511));
+    for (unsigned i = 0; i < 600; ++i)
+      model.beat(int(i % 8), single_beat(t2 - 600 + i / 8, 32, 400 + i % 5));
+    model.beat(22, single_beat(t2, 0, 511));
+
+    model.arm_switch(t2 + 100 * kNs, false, true, false, 3);
+    for (int link = 0; link < kMaxLinks; ++link) model.beat(link, heartbeat(t2 + 10000 * kNs));
+    model.finish();
+  };
+
+  // reference with both present
+  Model full;
+  drive(full);
+  const auto& all = full.counters().global;
+  EXPECT_EQ(all[kCntPrompts], 1);
+  EXPECT_EQ(all[kCntDelayeds], 1);
+  EXPECT_EQ(all[kCntDelayedOver], 1);
+  EXPECT_EQ(all[kCntHistoryLost], 1);
+  EXPECT_EQ(all[kCntPromptOver], 2);
+  EXPECT_EQ(all[kCntHistIncr], 2);
+  EXPECT_TRUE(!full.counters().known[kCntHistLost]);
+  EXPECT_EQ(full.irq_raw() & Model::kIrqKnown, 0x3u);
+
+  for (uint32_t build : {0x020u, 0x120u, 0x220u}) {
+    bool hist = (build >> 8) & 1;
+    bool delayed = (build >> 9) & 1;
+    Global global = Global::from_build(build);
+    EXPECT_EQ(global.num_links, 32);
+    EXPECT_EQ(global.hist_en, hist);
+    EXPECT_EQ(global.delayed_en, delayed);
+
+    Model constructed(global);
+    Model configured;
+    configured.set_build(build);
+    EXPECT_EQ(configured.build().hist_en, hist);
+    EXPECT_EQ(configured.build().delayed_en, delayed);
+    for (Model* model : {&constructed, &configured}) {
+      drive(*model);
+      const Counters& counters = model->counters();
+      EXPECT_EQ(counters.global[kCntPrompts], 1);
+      EXPECT_EQ(counters.global[kCntPromptOver], 2);
+      EXPECT_EQ(counters.global[kCntDelayeds], delayed ? 1 : 0);
+      EXPECT_EQ(counters.global[kCntDelayedOver], delayed ? 1 : 0);
+      EXPECT_EQ(counters.global[kCntHistoryLost], delayed ? 1 : 0);
+      EXPECT_EQ(counters.global[kCntHistIncr], hist ? 1 + (delayed ? 1 : 0) : 0);
+      EXPECT_EQ(counters.global[kCntHistSat], 0);
+      EXPECT_EQ(counters.known[kCntHistLost], !hist);
+      EXPECT_EQ(model->hist().size(), hist ? 1u + (delayed ? 1u : 0u) : 0u);
+      size_t delayed_records = 0;
+      for (const Record& record : model->records()) delayed_records += record.kind == kRecDelayed;
+      EXPECT_EQ(delayed_records, delayed ? 1u : 0u);
+      for (const Event& event : model->events()) {
+        EXPECT_TRUE(!event.to_hist || hist);
+        EXPECT_TRUE(!event.delayed || delayed);
+      }
+      EXPECT_EQ(model->irq_raw() & Model::kIrqKnown, hist ? 0x3u : 0x1u);
+      EXPECT_TRUE(model->warnings().notes.empty());
+    }
+
+    // reset keeps the build
+    configured.reset();
+    EXPECT_EQ(configured.build().hist_en, hist);
+    EXPECT_EQ(configured.build().delayed_en, delayed);
+    EXPECT_TRUE(configured.counters().known[kCntHistLost] == !hist);
+  }
+
+  // a reduced build has no links or table entries past NumLinks
+  Model reduced;
+  reduced.set_build(0x008);
+  EXPECT_EQ(reduced.build().num_links, 8);
+  reduced.set_link_enable(0xFFFFFFFFu);
+  reduced.set_table(kActive, 8 * 1024, plain_entry().to_u64());
+  reduced.beat(8, heartbeat(kStart));
+  reduced.beat(8, single_beat(kStart + 10, 0, 511));
+  reduced.beat(7, heartbeat(kStart));
+  reduced.beat(7, single_beat(kStart + 10, 0, 511));
+  reduced.finish();
+  EXPECT_EQ(reduced.singles().size(), 1u);
+  EXPECT_EQ(reduced.counters().global[kCntLinkDisabled], 0);
+  EXPECT_EQ(reduced.warnings().unwritten_table_entries, 1u);
+
+  // a build changed after beats is noted
+  Model late;
+  late.set_link_enable(1);
+  late.beat(0, heartbeat(kStart));
+  late.set_build(0x020);
+  EXPECT_EQ(late.warnings().notes.size(), 1u);
 }
 
 // a late arm with the cut time read from the design
@@ -825,8 +1122,10 @@ void test_order_independence() {
         if (slice_a != slice_b) return slice_a < slice_b;
         return a.link > b.link;
       });
-    for (const Hit& hit : order)
+    for (const Hit& hit : order) {
+      scan->keep_alive(unsigned(hit.link), hit.time);
       scan->model.beat(hit.link, single_beat(hit.time, hit.local, hit.energy));
+    }
     scan->end(time + 20000 * kNs);
     return scan;
   };
@@ -883,6 +1182,9 @@ int main() {
   test_epoch_switch();
   test_saturation();
   test_history();
+  test_history_start();
+  test_forward_jump();
+  test_build_options();
   test_links_and_options();
   test_late_cut();
   test_order_independence();

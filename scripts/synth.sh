@@ -10,11 +10,10 @@ make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" FC_LINKS="$links" \
   WORK_HOME="$out" FLOW_VARIANT="links$links" NUM_CORES="$(nproc)" synth \
   >"$out/synth.log" 2>&1 || { tail -30 "$out/synth.log"; exit 1; }
 
-netlist="$out/results/asap7/fc_cdu/links$links/1_synth.v"
-[ -f "$netlist" ] || netlist="$out/results/asap7/fc_cdu/links$links/1_2_yosys.v"
-[ -f "$netlist" ] || { echo "no synthesized netlist"; exit 1; }
+odb="$out/results/asap7/fc_cdu/links$links/1_synth.odb"
+[ -f "$odb" ] || { echo "no synthesized design database"; exit 1; }
 
-NETLIST="$netlist" OUT="$out" FLOW_HOME="$FLOW_HOME" \
+ODB="$odb" OUT="$out" FLOW_HOME="$FLOW_HOME" \
   openroad -exit -no_init scripts/synth_timing.tcl >"$out/timing.log" 2>&1 ||
   { tail -30 "$out/timing.log"; exit 1; }
 python3 scripts/synth_report.py "$out" "$links"

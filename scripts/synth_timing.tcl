@@ -3,13 +3,16 @@ foreach lib [glob $platform/lib/NLDM/*SS*.lib*] { read_liberty $lib }
 foreach macro {fakeram7_2048x39 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46} {
   read_liberty $platform/lib/NLDM/$macro.lib
 }
-read_verilog $env(NETLIST)
-link_design fc_cdu
+read_db $env(ODB)
 read_sdc [file dirname [info script]]/../syn/constraint.sdc
 
 # before placement the reset tree is unbuffered, so only data pins are timed
 set_false_path -to [get_pins -hierarchical */RESETN]
 set_false_path -to [get_pins -hierarchical */SETN]
+
+# the synchronized reset also gates a few ready outputs; its net has no buffer tree before
+# placement, so its paths are left to the placed timing
+set_false_path -from [get_cells -hierarchical *rst_sync*]
 
 puts "== area"
 report_design_area

@@ -17,7 +17,7 @@ PARAMS_minimal := HistEn=0 DelayedEn=0
 # reports as a synchronous use of an asynchronous reset
 VERILATOR_WAIVERS := -Wno-SYNCASYNCNET
 
-.PHONY: all lint test elab ci model mutants mutants-draw synth pnr clean
+.PHONY: all lint test elab ci model formal coverage mutants mutants-draw synth clean
 
 all: lint test elab
 
@@ -42,6 +42,12 @@ test:
 
 model:
 	scripts/model.sh $(BUILD)/model-check
+
+formal:
+	formal/run.sh $(BUILD)/formal
+
+coverage:
+	scripts/coverage.sh $(BUILD)/coverage
 
 mutants:
 	scripts/mutants.py run --build $(BUILD)/mutants

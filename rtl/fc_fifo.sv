@@ -79,5 +79,8 @@ module fc_fifo #(
   `FC_ASSERT(fifo_no_overflow, push |-> count_q < CountW'(Depth))
   `FC_ASSERT(fifo_no_underflow, pop |-> count_q != '0)
   `FC_ASSERT(fifo_full_flag, full_q == (count_q == CountW'(Depth)))
+  `FC_ASSERT(fifo_out_held, out_valid_o && !out_ready_i && !flush_i |=> out_valid_o && $stable
+                            (out_data_o))
+  `FC_ASSERT(fifo_count_range, count_q <= CountW'(Depth))
 
 endmodule

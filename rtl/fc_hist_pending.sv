@@ -139,5 +139,7 @@ module fc_hist_pending
   `FC_ASSERT(pending_no_underflow, pop_i |-> head_valid_o)
   `FC_ASSERT(pending_count_matches, count_q == CountW'($countones(valid_q)))
   `FC_ASSERT(pending_drain_valid, (drain_q & ~valid_q) == '0)
+  `FC_ASSERT(pending_head_valid, valid_q[head_q] == (count_q != '0))
+  `FC_ASSERT(pending_tail_free, count_q != CountW'(Depth) |-> !valid_q[tail_q])
 
 endmodule

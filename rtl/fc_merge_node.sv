@@ -122,6 +122,9 @@ module fc_merge_node
                               right_i.raw_time, left_i.raw_time))
   `FC_ASSERT(node_right_order, right_valid_i && right_ready_o && left_valid_i |-> time_before(
                                right_i.raw_time, left_i.raw_time))
+  `FC_ASSERT(
+      node_push_taken,
+      push_valid && push_ready |-> (left_valid_i && left_ready_o) != (right_valid_i && right_ready_o))
   `FC_ASSERT_HANDSHAKE(node_out, out_valid_o, out_ready_i, out_o)
 
 endmodule

@@ -199,6 +199,8 @@ module fc_reorder
              release_head && out_o.kind == ItemSingle && last_valid_q |-> !key_before(
              out_o.cal_time, entry_rank[0], last_time_q, last_rank_q))
   `FC_ASSERT(reorder_no_overflow, insert |-> !full || release_head)
+  `FC_ASSERT(reorder_count, $past(rst_ni) |-> $countones(valid_q) == $countones($past(valid_q))
+                            + int'($past(insert)) - int'($past(release_head)))
   `FC_COVER(reorder_forced_release, release_head && !early_q && !hold_q)
   `FC_COVER(reorder_token_behind, insert && !in_is_single && in_before_last)
   `FC_COVER(reorder_token_wait, token_wait)

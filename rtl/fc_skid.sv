@@ -46,5 +46,8 @@ module fc_skid #(
   assign out_data_o  = data_q;
 
   `FC_ASSERT_HANDSHAKE(skid_out, out_valid_o, out_ready_i, out_data_o)
+  `FC_ASSERT(skid_spare_behind, spare_valid_q |-> valid_q)
+  `FC_ASSERT(skid_spare_next, spare_valid_q && out_ready_i |=> out_valid_o && out_data_o == $past
+                              (spare_q))
 
 endmodule

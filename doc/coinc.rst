@@ -144,9 +144,12 @@ because windows of one epoch never overlap. A group whose delayed window is empt
 
 A cursor that is not collecting walks in the background towards the latest opener time minus its
 own D, which is a lower bound on every later window start of its epoch. At the rising edge of
-``switch_req_i.arm`` the cursor of the armed epoch is moved back to the oldest entry (496 entries
-behind the writer, or entry 0 before the ring has filled) and walks from there with the new D. This
-is why a switch to a longer D loses no delayed member.
+``switch_req_i.arm`` the cursor of the armed epoch is moved back to 496 entries behind the writer
+and walks from there with the new D. This is why a switch to a longer D loses no delayed member.
+While fewer than 496 singles have been written since reset, the cursor moves back to entry 0
+instead. The clamp looks at the writer position and not at whether the ring has wrapped, because
+an arming that meets the writer between entries 496 and 511 would otherwise leave the cursor more
+than 508 entries behind.
 
 The delayed members go into the group as stored members (take all, up to 16, then a count), the
 first member and a count (kill all) or the member of highest energy, the earliest of equal energies
@@ -154,18 +157,24 @@ first member and a count (kill all) or the member of highest energy, the earlies
 
 A cursor that falls 508 entries behind the writer is pushed forward one entry per cycle, so the
 entry under it is never overwritten. The time of the last entry skipped this way is kept, and every
-window of that epoch whose start is not after it is marked lost, unless the cursor had already seen
-the window's end. A lost window gives no
-delayed event and is counted once, in place of the take-all limit. It is not counted when its
-prompt group is over the take-all limit.
+window of that epoch whose start time ``t0 - D`` is not after it is marked lost, unless the cursor
+had already seen the window's end. The entries left behind by a rewind count as skipped in the same
+way. Their newest entry is not read, so the entry under the rewound cursor stands in for it. A lost
+window gives no delayed event and is counted once, in place of the take-all limit. It is not
+counted when its prompt group is over the take-all limit.
 
-*Processing*, section Delayed window, loses a window when its first delayed member lies more than
-512 singles before the opener. The sorter follows that rule outside a band around the limit. A
-window whose first member lies at most 432 singles before the opener is always found, provided the
-group reaches the history stage before 76 more singles have been written after its opener (the
-closed-group queue holds four groups). A window whose first member lies more than 528 singles
-before the opener is always lost. In between, either can happen. An empty window that lies wholly
-among skipped entries is also counted as lost, because the skipped times are not kept.
+*Processing*, section Delayed window, loses a window when its start (the first delayed member, or
+for an empty window the first single at or after ``t0 - D``) lies more than 512 singles before the
+opener. A skipped entry at or after ``t0 - D`` means that the start was skipped, so the sorter
+applies that rule to empty and occupied windows alike, with the following band around the limit:
+
+* A window whose start lies at most 432 singles before the opener is always found, provided the
+  group reaches the history stage before 76 more singles have been written after its opener (the
+  closed-group queue holds four groups).
+* A window whose start lies more than 508 singles before the opener is always lost, because the
+  cursor has been pushed past the start by the time the opener is written.
+* In between, either can happen. A rewind at arming loses only windows whose start lies at least
+  496 singles before the opener.
 
 Hold queue and epoch close
 --------------------------
@@ -219,6 +228,9 @@ These cases are not fixed by the specification and are decided here:
   the history walk would wait for singles that have not arrived.
 * The cursor of the armed epoch moves back on the rising edge of ``arm``, so ``arm`` may be a level
   or a one-cycle pulse.
+* Windows that start behind the rewound cursor are counted as lost even when the cursor has not yet
+  been pushed forward. Such a window starts at least 496 singles before its opener, so the rule
+  only acts inside the band or beyond the limit.
 
 Checks
 ------
@@ -226,7 +238,7 @@ Checks
 Assertions in the sorter cover the output epoch order around the close token, valid and payload
 stability on the output and on every internal handshake, a held input valid, every queue against
 overflow, the hold queue holding only new-epoch groups, and each cursor moving forward by at most
-two entries and staying within the ring.
+two entries and staying within the ring, including right after a rewind.
 
 The unit testbench (``dv/unit/coinc``) is a C++ Verilator harness around ``fc_coinc`` with its own
 reference of the prompt and delayed rules. It drives clustered, bursty and Poisson streams in order
@@ -237,12 +249,15 @@ window-edge pairs (gap W and W - 1), triples, groups of 9 and 17, and delayed me
 into the stream with old and new singles interleaved over the 8 ns band, and check the position
 and fields of every token. ``hold_fill`` packs new-epoch openers into the band, and
 ``switch_delay`` rewrites the delay of a tag before each arming, moving D between 47 ns and 1 us.
-Time starts near 2^48 in some tests to cross the wrap. Three tests run the history past its depth.
+Time starts near 2^48 in some tests to cross the wrap. Four tests run the history past its depth.
 For them the reference marks the delayed events of windows in the band as optional, and bounds the
 loss count from below by the windows certainly lost and from above by those plus every window in
-the band or empty behind it. ``reset_traffic`` resets the sorter in mid-traffic and offers an item
-in the first cycle after the reset. ``dv/unit/coinc/run.sh`` builds the default build and the build
-without the delayed window (into ``build/coinc`` unless given a folder) and runs 22 tests with
+the band. Empty windows follow the same rule as occupied ones. ``reset_traffic`` resets the sorter
+in mid-traffic and offers an item in the first cycle after the reset. ``arm_wrap`` raises ``arm``
+after exactly 510 singles, so the rewind meets the first wrap of the ring. ``arm_far`` arms one item ahead of
+the token and places 700 singles 4 LSB apart just after the start of the first new-epoch windows
+(D = 1 us), so those windows start behind the rewound cursor and are certainly lost. ``dv/unit/coinc/run.sh`` builds the default build and the
+build without the delayed window (into ``build/coinc`` unless given a folder) and runs 24 tests with
 fixed seeds on each. One test runs alone with ``+test=`` and its name.
 
 The rate was measured on Poisson streams at W = 4 ns and D = 100 ns with no output stall. The two

@@ -43,6 +43,8 @@ module fc_coinc_history
   logic        [     1:0][  SeqW-1:0]                cursor_next;
   logic        [     1:0][       3:0][     SeqW-1:0] cursor_step;
   logic        [SeqW-1:0]                            rewind_to;
+  logic                                              rewind_drops;
+  logic        [     1:0]                            rewound_q;
   logic        [     1:0]                            first_valid_q;
   logic        [     1:0]                            second_valid_q;
   logic        [     1:0]                            lost_q;
@@ -225,7 +227,10 @@ module fc_coinc_history
     end
   end
 
-  assign rewind_to = filled_q ? head_q - Restart : '0;
+  // the oldest entry a rewound cursor may use, clamped to entry 0 only while the writer is still
+  // short of the restart distance, so that a rewind around the first wrap keeps within the lag limit
+  assign rewind_to = (filled_q || (head_q >= Restart)) ? head_q - Restart : '0;
+  assign rewind_drops = filled_q || (head_q > Restart);
 
   // cursor moves
   always_comb begin
@@ -254,7 +259,7 @@ module fc_coinc_history
       end else begin
         cursor_d[e] = cursor_step[e][advance[e]];
         cursor_next[e] = cursor_step[e][advance[e]+2'd1];
-        if (forced[e]) begin
+        if (forced[e] || rewound_q[e]) begin
           lost_d[e] = 1'b1;
         end else if (owns[e] && !lost_window[e]) begin
           lost_d[e] = 1'b0;
@@ -268,6 +273,7 @@ module fc_coinc_history
       head_q <= '0;
       filled_q <= 1'b0;
       cursor_q <= '0;
+      rewound_q <= '0;
       first_valid_q <= '0;
       second_valid_q <= '0;
       lost_q <= '0;
@@ -283,6 +289,9 @@ module fc_coinc_history
         first_valid_q[e]  <= (cursor_d[e] != head_q);
         second_valid_q[e] <= (cursor_d[e] != head_q) && (cursor_next[e] != head_q);
       end
+      for (int e = 0; e < 2; e++) begin
+        rewound_q[e] <= rewind[e] && rewind_drops;
+      end
       cursor_q <= cursor_d;
       lost_q <= lost_d;
       arm_q <= switch_req_i.arm;
@@ -290,12 +299,14 @@ module fc_coinc_history
   end
 
   // time of the newest entry skipped to keep ahead of the writer
+  // entries left behind by a rewind count as skipped, and the entry under the rewound cursor stands
+  // in for the newest of them, because that one is not read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lost_time_q <= '0;
     end else begin
       for (int e = 0; e < 2; e++) begin
-        if (forced[e]) begin
+        if (forced[e] || rewound_q[e]) begin
           lost_time_q[e] <= first[e].cal_time;
         end
       end
@@ -380,6 +391,8 @@ module fc_coinc_history
 
   `FC_COVER(history_forced, forced[0] || forced[1])
   `FC_COVER(history_rewind, rewind[0] || rewind[1])
+  `FC_COVER(history_rewind_wrap, (rewind[0] || rewind[1]) && !filled_q && (head_q >= Restart))
+  `FC_COVER(history_rewind_drops, rewound_q[0] || rewound_q[1])
   `FC_COVER(history_two_skips, work_advance == 2'd2)
   `FC_ASSERT_HANDSHAKE(history_out, out_valid_o, out_ready_i, out_o)
   `FC_ASSERT(cursor_forward0, !rewind[0] |-> (cursor_d[0] - cursor_q[0]) <= SeqW'(2))
@@ -388,6 +401,10 @@ module fc_coinc_history
   `FC_ASSERT(cursor_lag1, lag[1] <= LagLimit)
   `FC_ASSERT(forced_valid0, forced[0] |-> first_valid_q[0])
   `FC_ASSERT(forced_valid1, forced[1] |-> first_valid_q[1])
+  `FC_ASSERT(rewound_valid0, rewound_q[0] |-> first_valid_q[0])
+  `FC_ASSERT(rewound_valid1, rewound_q[1] |-> first_valid_q[1])
+  `FC_ASSERT(rewind_lag0, rewind[0] |=> lag[0] <= SeqW'(Restart + 1))
+  `FC_ASSERT(rewind_lag1, rewind[1] |=> lag[1] <= SeqW'(Restart + 1))
   `FC_ASSERT(cursor_behind_head0, first_valid_q[0] |-> cursor_q[0] != head_q)
   `FC_ASSERT(cursor_behind_head1, first_valid_q[1] |-> cursor_q[1] != head_q)
   `FC_ASSERT(cursor_not_past_head0, (head_q - cursor_q[0]) <= SeqW'(HistDepth))

@@ -101,6 +101,9 @@ struct TestCfg {
   bool paced = false;
   int later_delay[2] = {0, 0};
   int long_stall = 0;
+  int first_arm_at = 0;
+  int arm_lead = 40;
+  int dense_block = 0;
 };
 
 int tag_of(int gen) { return gen & 1; }
@@ -125,7 +128,7 @@ struct Model {
   Range fov_reject;
   int windows = 0;
 
-  // a delayed member more than 512 singles before its opener is lost, 432 to 528 is either way
+  // a window starting more than 512 singles before its opener is lost, 432 to 528 is either way
   static constexpr size_t kHistory = 512;
   static constexpr size_t kNearLow = 432;
   static constexpr size_t kNearHigh = 528;
@@ -211,11 +214,7 @@ struct Model {
         size_t distance = first < i ? i - first : 0;
         bool near = distance > kNearLow && distance <= kNearHigh;
         bool lost = distance > kHistory;
-        if (first == last) {
-          if (distance > kNearLow) history_lost.add(false);
-        } else if (near || lost) {
-          history_lost.add(!near);
-        }
+        if (near || lost) history_lost.add(!near);
         if (first == last || (lost && !near)) {
           i = j;
           continue;
@@ -357,6 +356,23 @@ Stimulus make_stimulus(const TestCfg& cfg, std::mt19937_64& rng) {
                           return x.t == y.t && x.crystal == y.crystal;
                         }),
             raw.end());
+
+  // singles 4 LSB apart, placed just after the start of the first new-epoch windows, so that those
+  // windows start behind the cursor rewound at arming
+  if (cfg.dense_block > 0 && cfg.switches > 0 && !raw.empty()) {
+    uint64_t cut = raw.front().t + (raw.back().t - raw.front().t) / uint64_t(cfg.switches + 1);
+    uint64_t at = cut - uint64_t(cfg.delay[1]) + 500;
+    for (int k = 0; k < cfg.dense_block; k++)
+      raw.push_back({at + 4 * uint64_t(k), crystal(), energy(), 0});
+    std::sort(raw.begin(), raw.end(), [](const Single& x, const Single& y) {
+      return x.t != y.t ? x.t < y.t : x.crystal < y.crystal;
+    });
+    raw.erase(std::unique(raw.begin(), raw.end(),
+                          [](const Single& x, const Single& y) {
+                            return x.t == y.t && x.crystal == y.crystal;
+                          }),
+              raw.end());
+  }
 
   // switch cuts, far apart
   if (cfg.switches > 0 && !raw.empty()) {
@@ -567,7 +583,7 @@ int run_test(const TestCfg& cfg, bool delayed_en) {
   double backlog_max = 0;
   int stall_left = 0;
 
-  // arm each switch a few dozen items ahead of its token
+  // arm each switch a few items ahead of its token
   std::vector<size_t> token_index;
   for (size_t k = 0; k < stim.items.size(); k++)
     if (stim.items[k].token) token_index.push_back(k);
@@ -617,7 +633,11 @@ int run_test(const TestCfg& cfg, bool delayed_en) {
       dut->in_valid_i = 0;
     }
     if (next_arm < token_index.size()) {
-      size_t lead = token_index[next_arm] > 40 ? token_index[next_arm] - 40 : 0;
+      size_t lead = token_index[next_arm] > size_t(cfg.arm_lead)
+                        ? token_index[next_arm] - size_t(cfg.arm_lead)
+                        : 0;
+      // the first arming may be placed on an exact input count, to meet the history wrap
+      if (next_arm == 0 && cfg.first_arm_at > 0) lead = size_t(cfg.first_arm_at);
       if (next_item + 5 >= lead && loaded_for != int(next_arm)) {
         load_bank(tag_of(int(next_arm) + 1), gen_bank[next_arm + 1]);
         loaded_for = int(next_arm);
@@ -812,6 +832,8 @@ int main(int argc, char** argv) {
       {"history_far", 28, {kTakeAll, kHighest}, {256, 256}, {64000, 64000}, 0, 100, 5000, 0, 10, true, 5000, true, 0},
       {"history_over", 31, {kTakeAll, kTakeAll}, {512, 512}, {64000, 64000}, 0, 1, 3000, 0, 10, true, 5000, true, 0},
       {"long_stalls", 32, {kTakeAll, kHighest}, {256, 320}, {6400, 2000}, 3, 1, 4000, 0, 5, true, 7000, false, 0, 50, 70, false, {0, 0}, 600},
+      {"arm_wrap", 33, {kTakeAll, kHighest}, {256, 256}, {6400, 64000}, 1, 313, 1400, 0, 0, true, 5000, false, 0, 50, 70, false, {0, 0}, 0, 510},
+      {"arm_far", 34, {kKillAll, kHighest}, {256, 256}, {64000, 64000}, 1, 313, 3000, 0, 0, true, 5000, true, 0, 0, 70, false, {0, 0}, 0, 0, 1, 700},
       {"reset_traffic", 26, {kTakeAll, kHighest}, {256, 320}, {6400, 2000}, 2, 1, 3000, 5, 30, true, 7000, false, 700},
   };
   int failures = 0;

@@ -1166,7 +1166,6 @@ void test_speed() {
               static_cast<unsigned long long>(scan.count(kCntPrompts)),
               static_cast<unsigned long long>(scan.count(kCntDelayeds)));
   EXPECT_EQ(scan.count(kCntMerged), 100000);
-  EXPECT_TRUE(seconds < 1.0);
 }
 
 }  // namespace

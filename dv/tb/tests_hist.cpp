@@ -204,6 +204,8 @@ std::map<uint64_t, uint16_t> trial_hist(Bench& bench, const std::vector<ScanSing
       trial.arm_switch(switches[next_switch].time & kTimeMask, false, true, false, 0);
       next_switch++;
     }
+    // a heartbeat at the single's own time keeps every step within the 2^13 LSB jump limit
+    trial.beat(single.link, (uint64_t{1} << 62) | (static_cast<uint64_t>(single.raw_time) & kTimeMask));
     trial.beat(single.link, encode_single(single));
   }
   uint64_t last = static_cast<uint64_t>(singles.back().raw_time + 3 * kUs);

@@ -205,7 +205,11 @@ std::unique_ptr<fc::Model> trial_model(Bench& bench, const std::vector<ScanSingl
   for (int link = 0; link < kMaxLinks; link++) {
     if ((mask >> link) & 1) trial->beat(link, (uint64_t{1} << 62) | (first & kTimeMask));
   }
-  for (const auto& single : singles) trial->beat(single.link, encode_single(single));
+  // a heartbeat at each single's own time keeps every step within the 2^13 LSB jump limit
+  for (const auto& single : singles) {
+    trial->beat(single.link, (uint64_t{1} << 62) | (static_cast<uint64_t>(single.raw_time) & kTimeMask));
+    trial->beat(single.link, encode_single(single));
+  }
   int64_t last = singles.back().raw_time + 5 * kUs;
   for (int link = 0; link < kMaxLinks; link++) {
     if ((mask >> link) & 1) trial->beat(link, (uint64_t{1} << 62) | (static_cast<uint64_t>(last) & kTimeMask));

@@ -49,8 +49,11 @@ formal:
 coverage:
 	scripts/coverage.sh $(BUILD)/coverage
 
+# units whose share of the mutant table is killed, proved equivalent or waived
+MUTANT_UNITS ?= merge coinc hist ingress lor
+
 mutants:
-	scripts/mutants.py run --build $(BUILD)/mutants
+	scripts/mutants.py run --units "$(MUTANT_UNITS)" --build $(BUILD)/mutants --jobs 4 --build-jobs 2
 
 mutants-draw:
 	scripts/mutants.py draw

@@ -2,12 +2,15 @@
 """Draw and run one-line RTL mutants (deliberate test bugs applied to a copy)."""
 
 import argparse
+import concurrent.futures
 import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import time
 
 TABLE = "dv/mutants/table.tsv"
 FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
@@ -112,14 +115,17 @@ def read_table():
     if not os.path.exists(TABLE):
         return []
     with open(TABLE) as handle:
-        return list(csv.DictReader(handle, delimiter="\t"))
+        lines = [line for line in handle if not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
 
 
 def write_table(rows):
     os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    fields = FIELDS + (["status"] if any(row.get("status") for row in rows) else [])
     with open(TABLE, "w", newline="") as handle:
         handle.write("# deliberate test bugs: each row is applied to a copy of rtl/, never to the product\n")
-        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer = csv.DictWriter(handle, fieldnames=fields, delimiter="\t", lineterminator="\n",
+                                extrasaction="ignore")
         writer.writeheader()
         writer.writerows(rows)
 
@@ -164,7 +170,11 @@ def apply(row, copy):
         lines = handle.readlines()
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return False
+        # lines above may have moved; the row still stands while its text is there exactly once
+        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return False
+        index = matches[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
@@ -172,60 +182,181 @@ def apply(row, copy):
     return True
 
 
-def run(build, units):
-    rows = [row for row in read_table() if row["unit"] in units]
+def regression_tests():
+    with open("dv/tests/cases/regression.list") as handle:
+        return [line.split() for line in handle if line.strip() and not line.startswith("#")]
+
+
+def run_one(row, build, build_jobs, timeout, survey):
+    copy = os.path.join(build, f"m{row['id']}")
+    shutil.rmtree(copy, ignore_errors=True)
+    os.makedirs(copy)
+    for item in ("rtl", "dv", "scripts", "sw"):
+        if os.path.exists(item):
+            shutil.copytree(item, os.path.join(copy, item))
+    if not apply(row, copy):
+        return "line-gone", []
+
+    # a mutant that does not elaborate is no kill, and its row leaves the table
+    elaborate = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                                "-f", "rtl/fc_cdu.f", "--top-module", "fc_cdu"],
+                               cwd=copy, capture_output=True, text=True)
+    if elaborate.returncode != 0:
+        return "no-build", []
+
+    kind, name = row["test"].split(":", 1)
+    tests = []
+    if kind == "unit":
+        build_command = f"dv/unit/{name}/run.sh build/unit"
+    else:
+        test, _, seed = name.partition(":")
+        build_command = "dv/tb/build.sh build/tb"
+        tests = [(test, seed or "1")]
+        if survey:
+            tests += [tuple(entry) for entry in regression_tests() if tuple(entry) != tests[0]]
+
+    # nproc follows OMP_NUM_THREADS, which bounds the make jobs of every Verilator build
+    environment = dict(os.environ, OMP_NUM_THREADS=str(build_jobs))
+    log_path = os.path.join(build, f"m{row['id']}.log")
+    deadline = time.monotonic() + timeout
+    codes = []
+    with open(log_path, "w") as log:
+        for command in [build_command] + [f"build/tb/fc_tb +test={test} +seed={seed}" for test, seed in tests]:
+            log.write(f"== {command}\n")
+            log.flush()
+            process = subprocess.Popen(["bash", "-c", command], cwd=copy, stdout=log,
+                                       stderr=subprocess.STDOUT, env=environment, start_new_session=True)
+            try:
+                code = process.wait(timeout=max(1, min(deadline - time.monotonic(), 900 if tests else 1e9)))
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                code = None
+            codes.append(code)
+            log.write(f"== exit {code}\n")
+            if command == build_command and code != 0:
+                break
+    with open(log_path) as log:
+        text = log.read()
+
+    # a test binary that was never built did not run, so it kills nothing
+    if codes[0] is None:
+        return "timeout", []
+    if codes[0] != 0 and (tests or re.search(r"%Error: Exiting due to|make(\[\d+\])?: \*\*\*|^build failed",
+                                              text, re.MULTILINE)):
+        return "no-build", []
+    if tests:
+        killers = [f"{test}:{seed}" for (test, seed), code in zip(tests, codes[1:]) if code not in (0, None)]
+        outcome = "killed" if codes[1] not in (0, None) else ("timeout" if codes[1] is None else "survived")
+    else:
+        killers = []
+        outcome = "killed" if codes[0] != 0 else "survived"
+    shutil.rmtree(copy, ignore_errors=True)
+    return outcome, killers
+
+
+def run(build, units, ids, jobs, build_jobs, timeout, record, survey):
+    table = read_table()
+    rows = [row for row in table if row["unit"] in units or row["id"] in ids]
     if not rows:
         print("no mutant rows for the enabled units")
         return 1
-    killed = 0
-    survivors = []
+    os.makedirs(build, exist_ok=True)
+    build = os.path.abspath(build)
+    started = time.monotonic()
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = {pool.submit(run_one, row, build, build_jobs, timeout, survey): row for row in rows}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            outcome, killers = future.result()
+            results[row["id"]] = outcome
+            minutes = (time.monotonic() - started) / 60
+            print(f"mutant {row['id']} ({row['file']}:{row['line']}) {row['test']}: {outcome} "
+                  f"after {minutes:.1f} min", flush=True)
+            if survey:
+                print(f"  killed by: {' '.join(killers) or 'none'}", flush=True)
+
+    killed = [row for row in rows if results[row["id"]] == "killed"]
+    waived = [row for row in rows if results[row["id"]] != "killed"
+              and row.get("status", "").startswith(("waived", "proved-equivalent"))]
+    missed = [row for row in rows if results[row["id"]] != "killed" and row not in waived]
+    if record:
+        for row in killed:
+            row["status"] = "killed"
+        write_table(table)
+    print(f"{len(killed)} killed, {len(waived)} waived, {len(missed)} not killed of {len(rows)} "
+          f"in {(time.monotonic() - started) / 60:.1f} min")
+    for row in missed:
+        print(f"  mutant {row['id']}: {results[row['id']]} ({row['file']}:{row['line']})")
+
+    # an equivalence claim is proved again on every run, and at most two rows may be waived
+    proved = [row["id"] for row in waived if row["status"].startswith("proved-equivalent")]
+    unproved = prove(os.path.join(build, "prove"), set(proved), 2) if proved else 0
+    waivers = [row for row in table if row.get("status", "").startswith("waived")]
+    if len(waivers) > 2:
+        print(f"{len(waivers)} rows are waived, more than the two allowed")
+    return 0 if not missed and not unproved and len(waivers) <= 2 else 1
+
+
+def prove(build, ids, jobs):
+    rows = [row for row in read_table() if row["id"] in ids]
+    if not rows:
+        print("no mutant rows with those ids")
+        return 1
+    status = 0
     for row in rows:
-        copy = os.path.join(build, f"m{row['id']}")
-        shutil.rmtree(copy, ignore_errors=True)
-        os.makedirs(copy)
-        for item in ("rtl", "dv", "scripts", "sw"):
-            if os.path.exists(item):
-                shutil.copytree(item, os.path.join(copy, item))
-        if not apply(row, copy):
-            print(f"mutant {row['id']}: line changed, row must be redrawn")
-            survivors.append(row)
+        config = os.path.abspath(f"dv/mutants/m{row['id']}.eqy")
+        if not os.path.exists(config):
+            print(f"mutant {row['id']}: no equivalence setup in dv/mutants/")
+            status = 1
             continue
-        # a mutant that does not elaborate is no kill, and its row leaves the table
-        elaborate = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                                    "-f", "rtl/fc_cdu.f", "--top-module", "fc_cdu"],
-                                   cwd=copy, capture_output=True, text=True)
-        if elaborate.returncode != 0:
-            print(f"mutant {row['id']}: does not build, row must leave the table")
-            survivors.append(row)
+
+        # the setup reads the product from gold/ and the mutant from gate/
+        work = os.path.abspath(os.path.join(build, f"p{row['id']}"))
+        shutil.rmtree(work, ignore_errors=True)
+        os.makedirs(work)
+        os.symlink(os.path.abspath("rtl"), os.path.join(work, "gold"))
+        shutil.copytree("rtl", os.path.join(work, "mutant", "rtl"))
+        if not apply(row, os.path.join(work, "mutant")):
+            print(f"mutant {row['id']}: line changed, proof not run")
+            status = 1
             continue
-        kind, name = row["test"].split(":", 1)
-        if kind == "unit":
-            command = [f"dv/unit/{name}/run.sh", "build/unit"]
-        else:
-            command = ["bash", "-c", f"dv/tb/build.sh build/tb && build/tb/fc_tb +test={name} +seed=1"]
-        result = subprocess.run(command, cwd=copy, capture_output=True, text=True, timeout=1800)
-        if result.returncode != 0:
-            killed += 1
-            print(f"mutant {row['id']} ({row['file']}:{row['line']}): killed by {row['test']}")
-        else:
-            survivors.append(row)
-            print(f"mutant {row['id']} ({row['file']}:{row['line']}): SURVIVED {row['test']}")
-        shutil.rmtree(copy, ignore_errors=True)
-    print(f"{killed} killed, {len(survivors)} survived of {len(rows)}")
-    return 0 if not survivors else 1
+        os.symlink(os.path.join("mutant", "rtl"), os.path.join(work, "gate"))
+
+        with open(os.path.join(work, "eqy.log"), "w") as log:
+            result = subprocess.run(["eqy", "-f", "-d", "proof", "-j", str(jobs), config], cwd=work,
+                                    stdout=log, stderr=subprocess.STDOUT)
+        with open(os.path.join(work, "eqy.log")) as log:
+            text = log.read()
+        proved = result.returncode == 0 and "Successfully proved designs equivalent" in text
+        print(f"mutant {row['id']}: {'proved equivalent' if proved else 'NOT proved'} "
+              f"(log in {work}/eqy.log)")
+        status |= 0 if proved else 1
+    return status
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("command", choices=["draw", "run"])
+    parser.add_argument("command", choices=["draw", "run", "prove"])
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--units", default=os.environ.get("MUTANT_UNITS", ""))
+    parser.add_argument("--ids", default="", help="row ids to run besides the units")
+    parser.add_argument("--jobs", type=int, default=4, help="mutants run at once")
+    parser.add_argument("--build-jobs", type=int, default=2, help="make jobs of each Verilator build")
+    parser.add_argument("--timeout", type=int, default=1800, help="seconds before a mutant counts as not killed")
+    parser.add_argument("--record", action="store_true", help="mark killed rows in the table")
+    parser.add_argument("--survey", action="store_true",
+                        help="also run every regression test against top-level rows and list the killers")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.count)
         return 0
-    return run(args.build, set(args.units.split()))
+    if args.command == "prove":
+        return prove(args.build, set(args.ids.replace(",", " ").split()), args.jobs)
+    return run(args.build, set(args.units.split()), set(args.ids.replace(",", " ").split()), args.jobs,
+               args.build_jobs, args.timeout, args.record, args.survey)
 
 
 if __name__ == "__main__":

@@ -30,11 +30,41 @@ The specification is in `doc/`: `interface.rst` (ports, registers, formats), `pr
 
 ## Features
 
-The list below states what is built and tested at the top level.
+Each feature below is wired into `fc_cdu` and exercised by the top-level tests named in
+`dv/tests/cases/`.
+
+- 32 AXI4-Stream links with time extension from the previous beat, drops on arrival (format,
+  time reference, forward and backward time jumps, bad crystal, late), 128-entry singles FIFOs,
+  link enable and disable during a scan, and the backlogged-link rule.
+- A 31-node merge tree on raw time with watermarks, so silent links release the tree after the
+  skew bound and a silent link cannot hold it while every live FIFO is full.
+- Calibration from double-banked tables (time offset, energy gain and offset, energy window, dead
+  mask, pile-up reject) and a 16-entry reorder buffer into calibrated-time order.
+- Prompt and delayed coincidence windows with take all, kill all and highest energy, a module-pair
+  FOV table, and one event per cycle from two engines.
+- LOR and TOF addressing with a span table, and a list-mode ring with lap bits, flush, frame and
+  gate markers, and error accounting.
+- A histogrammer with a 32-line write-combining cache, 24 fills in flight, age write-back, a
+  pending-write list and frame drain. Its protocol was model-checked in Murphi first (`make model`).
+- Epoch and frame switches at a programmed time T with shadow banks, table swap, late arming and
+  switch completion.
+- APB registers with counters read through a snapshot, interrupts, and AXI error capture.
+- Build options `HistEn` and `DelayedEn`, each tested at 0.
 
 ## Measured results
 
-No figure has been measured yet.
+| figure | value | target | measured by |
+|---|---|---|---|
+| aggregate singles rate without loss, 32 links, 1.9 us skew spread | 336 to 352 Mcps, no single lost | 340 Mcps | `make test` (`rate_340`, seeds 1 to 4) |
+| list-mode latency, later single in to record written | max 2181 ns, mean 0.8 us | 2.5 us | `make test` (`rate_340`) |
+| counts after an epoch and a frame switch at full rate | equal to the model at 355 to 374 Mcps | no change | `make test` (`switch_340`) |
+| histogram increments against 300 ns memory latency | 40 M/s with no link stall cycle | 40 M/s, no stall | `make test` (`hist_rate`) |
+| histogram count latency | 2012 ns at 1 M/s, 1960 ns at 40 M/s (2320 ns worst over 13 seeds) | 2.5 us | `make test` (`hist_latency`) |
+| synthesis, full size, slow corner before placement | 562,087 cells, 310,716 um2, worst setup slack +290 ps at 2353 ps | no negative slack | `make synth` |
+| histogram cache models | 4.02 M and 3.40 M states, no error | | `make model` |
+
+The skew spread in the rate tests is 1.9 us rather than 2 us, because a link exactly at the bound
+sits on the late boundary. Place and route (`make pnr`) has not been run.
 
 ## Known issues
 

@@ -39,7 +39,7 @@ known-issues list says so.
      - critical
      - Every compared time register has a valid bit that reset clears, and invalid values take part
        in no compare or maximum.
-     - ``time_high``, ``reset_mid``
+     - ``time_high``, ``reset_mid``, ``reset_mid_all``
    * - R4
      - Time extension from the last heartbeat fails on a busy link, whose heartbeats may come
        milliseconds apart, and a hot link loses every single until its first heartbeat.
@@ -53,7 +53,7 @@ known-issues list says so.
      - critical
      - Age-based write-back after the oldest unwritten increment (100 ns by default, or at the
        fill's return if later), lines kept resident and clean, and a pending-write list of 32.
-     - histogram latency measurement (not yet built), ``rate_340`` for list mode
+     - ``hist_latency``, and ``rate_340`` for list mode
    * - R6
      - The sorter could not carry take-all candidates at high rate: 525 M/s of prompt and delayed
        candidates against one per cycle.
@@ -61,7 +61,7 @@ known-issues list says so.
      - Prompt and delayed engines side by side with their own FOV lookups, one event per cycle out,
        a queue of closed groups ahead, targets measured with the scan's energy spectrum at the
        default window, and back-pressure beyond capacity without internal loss.
-     - ``rate_340``, sorter unit testbench
+     - ``rate_340``, ``overload``, sorter unit testbench
    * - R7
      - AXI write errors in list mode either duplicate records or stop the ring, and a failed
        histogram write-back loses counts without a trace.
@@ -69,14 +69,15 @@ known-issues list says so.
      - A failed beat is published and its records counted as lost, a marker in it sets a sticky
        status, records carry a lap bit, and failed fills and write-backs count their increments as
        lost.
-     - ``axi_errors``, histogram unit testbench
+     - ``axi_errors``, ``errors_axi``, ``hist_fill_error``, ``hist_writeback_error``, histogram unit
+       testbench
    * - R8
      - The delayed multiples rules contradicted each other, and take-all delayed counts were biased
        low (0.82 delayed against 1.15 prompt random pairs per opener at W = 4 ns).
      - major
      - Delayed rules defined per policy, take all pairing each delayed single with the opener and
        every earlier prompt member.
-     - ``multiples``, sorter unit testbench
+     - ``multiples``, ``randoms_only``, sorter unit testbench
    * - R9
      - A group limit of 8 discarded groups that highest energy and take all must keep (about 23,000
        groups a second exceed 8 at W = 8 ns).
@@ -100,7 +101,7 @@ known-issues list says so.
      - Per-epoch histogram and list-mode enables for prompts and delayeds. A scan above the
        histogrammer's rate is taken in list mode only, and each output is budgeted for its own
        accepted rate.
-     - ``rate_340`` (list mode), histogram rate measurement (not yet built)
+     - ``rate_340`` (list mode), ``hist_rate``
    * - R12
      - Clean cache lines survive a frame switch. A line of buffer A stays resident through a short
        frame on buffer B, software clears A for a third frame, and the first increment of that frame
@@ -108,7 +109,7 @@ known-issues list says so.
      - major
      - On a frame switch every line of the old frame, clean ones included, is invalidated after its
        last write-back and before frame-done.
-     - histogram unit testbench (not yet built)
+     - ``hist_reuse``, histogram unit testbench (``drain``)
    * - R13
      - A late-armed switch closes the old epoch while its singles are still in the pipeline. With T
        already 4 us in the past, the sorter's close condition on T + 4 ns + W is already true, so
@@ -117,7 +118,7 @@ known-issues list says so.
      - The effective cut time is the later of T and the calibration stage's raw watermark at
        firing. It travels in the switch token and decides the close condition and the marker's
        time.
-     - ``switch_late`` (not yet built)
+     - ``switch_late``, ``late_arm``
    * - R14
      - Enabling a link during a scan lets its old singles into a merged stream that has passed them,
        because its floor starts at ``M - S``.
@@ -142,7 +143,7 @@ known-issues list says so.
      - critical
      - A link that has held ``tvalid`` against a low ``tready`` is backlogged until its FIFO is
        empty with ``tvalid`` low, and a backlogged link never offers ``M - S``.
-     - ``backpressure_stall``
+     - ``backpressure_stall``, ``overload``
    * - R17
      - A late-armed switch could take a cut time below the raw time of a single already calibrated
        with the old tag, because the merge watermark lags the singles it has passed. The old epoch
@@ -151,7 +152,7 @@ known-issues list says so.
      - The cut time is the raw time of the next single to be calibrated, or the raw watermark when
        none waits, so it is at or above every old single. A token whose place has been passed goes
        to the front and still precedes every new-epoch single.
-     - ``switch_late``
+     - ``switch_late``, ``late_arm``
    * - R18
      - Switch completion was undefined for a switch with no marker and no new frame, and for a gate
        switch it came while old events were still queued in the histogrammer, which then counted
@@ -183,7 +184,7 @@ known-issues list says so.
      - major
      - A line whose write-back is not yet acknowledged is not chosen as a victim while another line
        can be.
-     - histogram latency measurement (not yet built)
+     - ``hist_latency``, histogram unit testbench (victim order)
    * - R22
      - A corrupted single with a large forward step (bit 35 of its time flipped) passes the
        out-of-order check and moves M by 0.54 s, so every other link's singles become late.
@@ -191,7 +192,7 @@ known-issues list says so.
      - A single more than 2^13 LSB after the previous beat is dropped as out of order, because the
        heartbeat contract keeps consecutive beats within 64 ns. A corrupted heartbeat is still
        accepted, which the known-issues list records.
-     - ``out_of_order``
+     - ``out_of_order``, ``errors_link_jump``
    * - R23
      - Several register rules were open: a set and a clear of one interrupt in one cycle, the ring
        level after a clear, ring sizes beyond 31 bits, table index wrap, the number in a marker when
@@ -199,4 +200,4 @@ known-issues list says so.
      - minor
      - Set wins and a level source sets again, ring sizes are 64 bytes to 2^30, the table index wraps
        in 15 bits, the number is captured at arming, and consecutive frames use different buffers.
-     - ``csr_access``
+     - ``csr_access``, ``irq_regs``

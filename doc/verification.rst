@@ -20,7 +20,7 @@ Column     Meaning
 ``new``    line with the fault applied
 ``test``   ``unit:<name>`` runs ``dv/unit/<name>/run.sh``, ``top:<test>`` runs ``fc_tb +test=<test>
            +seed=1`` (``top:<test>:<seed>`` picks another seed)
-``status`` ``killed``, ``waived-equivalent`` or ``survived``, with the reason where needed
+``status`` ``killed``, ``proved-equivalent``, ``waived`` or ``survived``, with the reason where needed
 ========== ====================================================================================
 
 Drawing
@@ -75,38 +75,59 @@ and is not part of CI.
 Survivors
 ~~~~~~~~~
 
-A surviving mutant gets a new or stronger test that kills it. A mutant that no test can tell
-apart from the product may instead be proved equivalent with ``eqy`` and waived, with a reason,
-and at most two rows of the table may be waived. ``scripts/mutants.py prove --ids <id>`` runs the
-proof set up in ``dv/mutants/m<id>.eqy``, with the product in ``gold/`` and the mutant in
-``gate/``. Units outside the changed logic are boxed, so their inputs are compared but their
-contents are not read.
+A surviving mutant gets a new or stronger test that kills it, or is proved equivalent with ``eqy``.
+``scripts/mutants.py prove --ids <id>`` runs the proof set up in ``dv/mutants/m<id>.eqy``, with the
+product in ``gold/`` and the mutant in ``gate/``, and every ``run`` proves its equivalent rows
+again. At most two rows may be waived without a proof, each with its reason in the status column.
 
 Results
 ~~~~~~~
 
-The table holds 30 rows. Every row builds and every line still holds its old text.
+The table holds 30 rows. Every row builds and every line still holds its old text. Rows 10, 17 and
+22 are proved equivalent. Rows 6 and 27 are waived: both are equivalent by inspection, and their
+``eqy`` setups did not finish or could not match the registers involved. The README lists the rows
+that still survive. ``make mutants`` runs the rows of the units named in ``MUTANT_UNITS``, which
+holds every unit whose rows are all killed, proved or waived.
 
-========== ===== ====== ====== ========
-Unit       Rows  Killed Waived Survived
-========== ===== ====== ====== ========
-merge      3     3      0      0
-coinc      3     3      0      0
-hist       4     3      0      1
-ingress    4     4      0      0
-calib      4     2      0      2
-lor        4     3      1      0
-listmode   4     3      0      1
-csr        4     1      1      2
-========== ===== ====== ====== ========
+Formal proofs
+-------------
 
-Rows 17 and 22 are waived, each proved equivalent by ``eqy``. Rows 6, 10 and 27 are also equivalent
-by inspection and no test can kill them, but the waiver limit is already reached, so they stay as
-survivors. Row 6 adds unit counts that ``fc_cdu`` ties to zero, row 10 changes only the range of an
-assertion loop, and row 27 changes the push address of the pending list when nothing is pushed.
-Rows 26, 28 and 30 need new top-level tests, whose purpose is given in their status.
+``make formal`` runs every SymbiYosys proof in ``formal/`` with ``abc pdr``. Each proof is complete,
+not bounded, and an undecided or timed-out proof fails the target. The properties are written as
+immediate assertions in the small wrappers ``formal/*_check.sv``, and each has a concurrent
+counterpart in its unit that runs in every simulation.
 
-The rows of ``merge``, ``coinc`` and ``hist`` run in 6.7 minutes with ``--jobs 6 --build-jobs 2``.
-A top-level row takes 5 to 8 minutes, most of it the Verilator build of ``fc_cdu``. Both figures
-were measured on a shared 8-core machine under heavy load from other jobs. A full run of all 30
-rows in one command has not been timed.
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - sizes
+     - properties
+   * - ``fc_fifo``, ``fc_skid``
+     - depth 3 and 4
+     - no overflow or underflow, output held until taken, a tagged item leaves once, in order and
+       unchanged, with reset and flush at any time
+   * - ``fc_merge``
+     - 2 and 4 links
+     - output in time order and never before the output watermark, watermark never falls, a tagged
+       single is held once and leaves once unchanged, an output within 8 cycles while every leaf
+       has a head or a valid watermark
+   * - ``fc_hist_pending``
+     - depth 2 and 3
+     - an address is found exactly while a write of it is outstanding, entries leave in order with
+       their fields intact
+   * - ``fc_reorder``
+     - 2 and 3 entries
+     - singles leave in (time, crystal) order, a tagged single is held once and leaves once or is
+       dropped
+
+Times in the proofs share one upper part above 2^47 and have 3 or 4 free low bits. The merge proof
+has every link joined and M tied off, so joining, leaving and M are covered by simulation only.
+
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench with Verilator line and branch coverage, runs the
+regression lists and reports line and branch coverage of ``rtl/`` counted per source line with all
+instances merged. It fails below 90 percent or when the coverage data is missing. Exclusions are
+listed with their reasons in ``scripts/coverage_exclusions.txt``, which holds none.

@@ -68,11 +68,27 @@ sits on the late boundary. Place and route (`make pnr`) has not been run.
 
 ## Known issues
 
-Each entry is a failing test, a missed target or a feature not yet built, with its reason. A test
-named here in backquotes does not fail `make test`.
+Each entry is a failing test, a missed target, a weakness or a feature not yet built, with its
+reason. A test named here in backquotes does not fail `make test`.
 
 - `overload`: the reference model applies the late rule to links held back by back-pressure,
   which the backlogged-link rule exempts, so it expects late drops that the block rightly does not
   make. The end of a backlog cannot be seen at the ports, so the model needs a rule for it.
-- `errors_pipeline`: checks the history-loss counter against the earlier rule, which counted only
-  windows with a member beyond the history.
+- `errors_pipeline`: its history-loss stimulus puts some delayed windows 432 to 528 singles behind
+  their openers, where the loss count depends on the sorter's backlog, so the model cannot give an
+  exact count. The reorder half of the test passes.
+- Mutant rows 26, 28 and 30 (calibration table read, list-mode issue stall, `RING_LEVEL` read
+  data) survive every test, so the mutants of the calibration, list-mode and register units are
+  not yet in `make mutants`.
+- A corrupted heartbeat far ahead of its link's time is accepted and moves M, after which good
+  singles of the other links are dropped as late. Only singles are checked for forward jumps.
+- A table access to the active bank that meets a calibration read is lost. Software writes the
+  active bank only with no single in flight, and an assertion reports the collision.
+- An armed switch can only be cancelled by reset.
+- The formal proofs do not cover the histogrammer's one-line-per-address rule (only its
+  pending-write list) or the merge's link join and M, which simulation alone checks.
+- Coverage counted per instance point, rather than per source line, is 89.4 percent of lines.
+- The histogram count latency has little margin: 2320 ns worst over 13 seeds of `hist_latency`
+  against 2.5 us.
+- Place and route (`make pnr`) and the gate-level simulation of the netlist are not built. The
+  synthesized netlist has only been timed before placement.

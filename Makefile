@@ -21,7 +21,7 @@ VERILATOR_WAIVERS := -Wno-SYNCASYNCNET
 
 all: lint test elab
 
-ci: lint test elab
+ci: lint test elab formal coverage mutants
 
 lint: $(addprefix lint-,$(CONFIGS))
 
@@ -50,7 +50,7 @@ coverage:
 	scripts/coverage.sh $(BUILD)/coverage
 
 # units whose share of the mutant table is killed, proved equivalent or waived
-MUTANT_UNITS ?= merge coinc hist ingress lor
+MUTANT_UNITS ?= merge coinc hist ingress calib lor listmode csr
 
 mutants:
 	scripts/mutants.py run --units "$(MUTANT_UNITS)" --build $(BUILD)/mutants --jobs 4 --build-jobs 2

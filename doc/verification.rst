@@ -85,9 +85,9 @@ Results
 
 The table holds 30 rows. Every row builds and every line still holds its old text. Rows 10, 17 and
 22 are proved equivalent. Rows 6 and 27 are waived: both are equivalent by inspection, and their
-``eqy`` setups did not finish or could not match the registers involved. The README lists the rows
-that still survive. ``make mutants`` runs the rows of the units named in ``MUTANT_UNITS``, which
-holds every unit whose rows are all killed, proved or waived.
+``eqy`` setups did not finish or could not match the registers involved. Every other row is killed
+by the test named in its row. ``make mutants`` runs the rows of the units named in
+``MUTANT_UNITS``, which holds every unit.
 
 Formal proofs
 -------------

@@ -1369,6 +1369,181 @@ std::string test_backpressure_stall(const TestArgs& args) {
   return bench.summary + text;
 }
 
+// calibration table and ring registers read back
+
+uint64_t table_value(uint32_t crystal, unsigned bank, unsigned salt) {
+  uint64_t value = 0x9E3779B97F4A7C15ull * (crystal + 1) ^ (uint64_t{bank} << 40 | salt * 0x5851F42Dull);
+  return value & ((uint64_t{1} << 58) - 1);
+}
+
+std::string test_table_readback(const TestArgs& args) {
+  Bench bench(args.seed, 2);
+  begin(bench);
+  auto& apb = bench.apb;
+
+  std::vector<std::string> findings;
+  auto expect = [&findings](uint64_t got, uint64_t wanted, const std::string& what) {
+    if (got != wanted) findings.push_back(what + " is " + hex(got) + ", expected " + hex(wanted));
+  };
+
+  // ring registers written with all ones and with a pattern
+  struct RingCase {
+    uint16_t addr;
+    uint32_t mask;
+    const char* name;
+  };
+  const RingCase ring_regs[] = {{regs::kRingBaseLo, 0xFFFFFFE0u, "RING_BASE_LO"},
+                                {regs::kRingBaseHi, 0xFFu, "RING_BASE_HI"},
+                                {regs::kRingSize, 0x7FFFFFE0u, "RING_SIZE"},
+                                {regs::kRingRead, 0xFFFFFFF8u, "RING_READ"},
+                                {regs::kRingLevel, 0x7FFFFFF8u, "RING_LEVEL"}};
+  for (const RingCase& reg : ring_regs) {
+    for (uint32_t pattern : {0xFFFFFFFFu, 0xA5A5A5A5u, 0x5A5A5A5Au, 0u}) {
+      apb.write(reg.addr, pattern);
+      expect(apb.read(reg.addr), pattern & reg.mask,
+             std::string(reg.name) + " written with " + hex(pattern));
+    }
+  }
+  apb.write_refused(regs::kRingWrite, 0xFFFFFFFFu);
+  expect(apb.read(regs::kRingWrite), 0, "RING_WRITE after a refused write");
+
+  // entries 600 to 607 in both banks, links disabled so the active bank is open
+  const uint32_t first = 600;
+  const uint32_t written = 8;
+  const uint32_t read = 6;
+  const uint32_t bank_bits[] = {0, 0x8000};
+  std::map<std::pair<unsigned, uint32_t>, uint64_t> table;
+  for (unsigned bank = 0; bank < 2; bank++) {
+    apb.write(regs::kTableAddr, bank_bits[bank] | first);
+    for (uint32_t crystal = first; crystal < first + written; crystal++) {
+      uint64_t value = table_value(crystal, bank, 0);
+      apb.write(regs::kTableDataLo, static_cast<uint32_t>(value));
+      apb.write(regs::kTableDataHi, static_cast<uint32_t>(value >> 32));
+      table[{bank, crystal}] = value;
+    }
+    expect(apb.read(regs::kTableAddr), bank_bits[bank] | (first + written), "TABLE_ADDR after the writes");
+  }
+
+  // two passes over the first six entries of each bank, with idle cycles between them
+  auto read_entry = [&](unsigned bank, uint32_t crystal, const std::string& pass) {
+    uint32_t low = apb.read(regs::kTableDataLo);
+    expect(apb.read(regs::kTableAddr), bank_bits[bank] | crystal, "TABLE_ADDR after a low-word read");
+    uint32_t high = apb.read(regs::kTableDataHi);
+    expect(uint64_t{high} << 32 | low, table[{bank, crystal}],
+           pass + " read of bank " + std::to_string(bank) + " entry " + std::to_string(crystal));
+  };
+  for (const char* pass : {"first", "second"}) {
+    for (unsigned bank = 0; bank < 2; bank++) {
+      apb.write(regs::kTableAddr, bank_bits[bank] | first);
+      for (uint32_t crystal = first; crystal < first + read; crystal++) read_entry(bank, crystal, pass);
+      expect(apb.read(regs::kTableAddr), bank_bits[bank] | (first + read), "TABLE_ADDR after the reads");
+      bench.run(200);
+    }
+  }
+
+  // entries never read, one of them next to the last read
+  for (unsigned bank = 0; bank < 2; bank++) {
+    apb.write(regs::kTableAddr, bank_bits[bank] | (first + read));
+    for (uint32_t crystal = first + read; crystal < first + written; crystal++) {
+      read_entry(bank, crystal, "only");
+    }
+  }
+
+  // a low word held by a read must not reach the entry written next
+  apb.write(regs::kTableAddr, first - 1);
+  uint64_t below = table_value(first - 1, 0, 1);
+  apb.write(regs::kTableDataLo, static_cast<uint32_t>(below));
+  apb.write(regs::kTableDataHi, static_cast<uint32_t>(below >> 32));
+  table[{0, first - 1}] = below;
+  read_entry(0, first, "third");
+  bench.run(200);
+  apb.write(regs::kTableAddr, first - 1);
+  for (uint32_t crystal = first - 1; crystal < first + written; crystal++) read_entry(0, crystal, "final");
+  apb.write(regs::kTableAddr, 0x8000 | first);
+  for (uint32_t crystal = first; crystal < first + written; crystal++) read_entry(1, crystal, "final");
+
+  if (!findings.empty()) {
+    std::string text = std::to_string(findings.size()) + " mismatches: " + findings[0];
+    for (size_t i = 1; i < findings.size() && i < 6; i++) text += "; " + findings[i];
+    fail(text);
+  }
+  return "ring registers and " + std::to_string(table.size()) + " table entries read back";
+}
+
+// list-mode output held at AW and W, then at B
+
+std::string test_list_stall(const TestArgs& args) {
+  Bench bench(args.seed, 4);
+  Build build = begin(bench);
+  set_globals(bench, build, 128000);
+  const uint32_t mask = 1u << 2 | 1u << 9 | 1u << 17 | 1u << 26;
+  auto singles = bench.generator.generate(scan_config(60, 60, mask), 0);
+  fc::Bank bank = list_bank();
+  bench.write_active_bank(bank);
+  bench.load_table(singles);
+  bench.setup_ring(kRingBase, kRingSize);
+  bench.apb.write(regs::kIrqEnable, 0xFF);
+  bench.set_skews(200 * kNs);
+
+  // stalled output backs the links up, so the model gets a skew bound no single can break
+  fc::Global global;
+  global.num_links = build.links;
+  global.hist_en = build.hist;
+  global.delayed_en = build.delayed;
+  global.skew = 200 * kUs;
+  bench.model = std::make_unique<fc::Model>(global);
+  bench.model->set_bank(fc::kActive, bank);
+  for (const auto& [crystal, entry] : bench.generator.table_for(singles)) {
+    bench.model->set_table(fc::kActive, crystal, entry);
+  }
+
+  bench.set_link_enable(mask);
+  int64_t start = bench.scan_start();
+  shift_times(singles, start);
+  bench.queue(singles);
+  auto& memory = bench.h.memory;
+  bench.h.watchdog_limit = 400000;
+  run_until(bench, start + 5 * kUs);
+
+  // address and data held back while responses flow
+  const double aw_rate = memory.aw_ready_rate, w_rate = memory.w_ready_rate;
+  const unsigned latency = memory.latency, jitter = memory.response_jitter;
+  memory.aw_ready_rate = 0;
+  memory.w_ready_rate = 0;
+  uint64_t responses_before = memory.write_count;
+  run_until(bench, start + 20 * kUs);
+  uint64_t stall_responses = memory.write_count - responses_before;
+  memory.aw_ready_rate = aw_rate;
+  memory.w_ready_rate = w_rate;
+  run_until(bench, start + 25 * kUs);
+
+  // every write accepted at once, every response held for about 40 us
+  memory.aw_ready_rate = 1.0;
+  memory.w_ready_rate = 1.0;
+  memory.latency = 17000;
+  memory.response_jitter = 0;
+  responses_before = memory.write_count;
+  run_until(bench, start + 45 * kUs);
+  uint64_t held_responses = memory.write_count - responses_before;
+  memory.latency = latency;
+  memory.response_jitter = jitter;
+  memory.aw_ready_rate = aw_rate;
+  memory.w_ready_rate = w_rate;
+
+  bench.drain();
+  CheckOptions options;
+  options.latency_target = false;
+  bench.check(options);
+  expect_equal(bench.last_global[fc::kCntLate], 0, "late singles after the stalls");
+  expect_equal(bench.last_global[fc::kCntRecordsDrop], 0, "records dropped after the stalls");
+  if (bench.actual_records.size() < 100) fail("too few records to fill a queue");
+  char text[96];
+  std::snprintf(text, sizeof text, " responses during the W stall=%llu, during the B stall=%llu",
+                static_cast<unsigned long long>(stall_responses),
+                static_cast<unsigned long long>(held_responses));
+  return bench.summary + text;
+}
+
 }  // namespace
 
 void add_status_tests(std::map<std::string, TestBody>& registry) {
@@ -1381,4 +1556,6 @@ void add_status_tests(std::map<std::string, TestBody>& registry) {
   registry["csr_access"] = test_csr_access;
   registry["reset_mid_all"] = test_reset_mid_all;
   registry["backpressure_stall"] = test_backpressure_stall;
+  registry["table_readback"] = test_table_readback;
+  registry["list_stall"] = test_list_stall;
 }

@@ -19,10 +19,15 @@ programmed timestamp while singles of both epochs are in flight.
 ## Use
 
 ```
-make lint test elab    # the test command CI runs (.ci/run)
-make model             # Murphi models of the histogram cache (outside CI, installs rumur)
-make mutants           # one-line RTL mutants against their tests
-make synth             # OpenROAD flow synthesis and slow-corner timing
+make ci         # the test command CI runs (.ci/run): lint test elab formal coverage mutants
+make lint       # Verilator -Wall and slang on the four shipped build configurations
+make test       # model self-test, unit testbenches and the top-level regression lists
+make elab       # Yosys: no latch, loop, undriven or multiply driven net
+make formal     # SymbiYosys proofs
+make coverage   # line and branch coverage of rtl/ over the regression
+make mutants    # one-line RTL mutants against their tests
+make model      # Murphi models of the histogram cache (outside CI, installs rumur)
+make synth      # OpenROAD flow synthesis and slow-corner timing (outside CI)
 ```
 
 The specification is in `doc/`: `interface.rst` (ports, registers, formats), `processing.rst`
@@ -77,9 +82,8 @@ reason. A test named here in backquotes does not fail `make test`.
 - `errors_pipeline`: its history-loss stimulus puts some delayed windows 432 to 528 singles behind
   their openers, where the loss count depends on the sorter's backlog, so the model cannot give an
   exact count. The reorder half of the test passes.
-- Mutant rows 26, 28 and 30 (calibration table read, list-mode issue stall, `RING_LEVEL` read
-  data) survive every test, so the mutants of the calibration, list-mode and register units are
-  not yet in `make mutants`.
+- Coverage reports lines and branches only. The SVA cover points in the units are not collected
+  into a report.
 - A corrupted heartbeat far ahead of its link's time is accepted and moves M, after which good
   singles of the other links are dropped as late. Only singles are checked for forward jumps.
 - A table access to the active bank that meets a calibration read is lost. Software writes the

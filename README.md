@@ -67,9 +67,16 @@ Each feature below is wired into `fc_cdu` and exercised by the top-level tests n
 | histogram count latency | 2012 ns at 1 M/s, 1960 ns at 40 M/s (2320 ns worst over 13 seeds) | 2.5 us | `make test` (`hist_latency`) |
 | synthesis, full size, slow corner before placement | 562,087 cells, 310,716 um2, worst setup slack +290 ps at 2353 ps | no negative slack | `make synth` |
 | histogram cache models | 4.02 M and 3.40 M states, no error | | `make model` |
+| line and branch coverage of `rtl/` over the regression | 95.6 % of lines, 94.8 % of branches | 90 % | `make coverage` |
+| formal proofs | 13 of 13 complete (10 proofs, 3 cover runs) | | `make formal` |
+| mutants | 25 killed, 3 proved equivalent, 2 waived, of 30 | | `make mutants` |
+| CI stages on an idle 8-core machine | lint 32 s, test 489 s, elab 83 s, formal 53 s, coverage 210 s | 30 min in all | `make ci` |
 
 The skew spread in the rate tests is 1.9 us rather than 2 us, because a link exactly at the bound
-sits on the late boundary. Place and route (`make pnr`) has not been run.
+sits on the late boundary. The synthesis figure was taken before the last fixes to the sorter's
+history cursor and the register decode, and has not been taken again since. A mutant of a unit
+tested at the top level needs its own Verilator build of the block (5 to 9 minutes), so the mutant
+stage is the longest part of `make ci` and its full time has not been measured.
 
 ## Known issues
 

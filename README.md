@@ -70,13 +70,13 @@ Each feature below is wired into `fc_cdu` and exercised by the top-level tests n
 | line and branch coverage of `rtl/` over the regression | 95.6 % of lines, 94.8 % of branches | 90 % | `make coverage` |
 | formal proofs | 13 of 13 complete (10 proofs, 3 cover runs) | | `make formal` |
 | mutants | 25 killed, 3 proved equivalent, 2 waived, of 30 | | `make mutants` |
-| CI stages on an idle 8-core machine | lint 32 s, test 489 s, elab 83 s, formal 53 s, coverage 210 s | 30 min in all | `make ci` |
+| CI run on an 8-core machine, clean clone | 48 min in all: lint 32 s, test 489 s, elab 83 s, formal 53 s, coverage 210 s, mutants about 34 min | 30 min | `.ci/run` (`make ci`) |
 
 The skew spread in the rate tests is 1.9 us rather than 2 us, because a link exactly at the bound
 sits on the late boundary. The synthesis figure was taken before the last fixes to the sorter's
 history cursor and the register decode, and has not been taken again since. A mutant of a unit
 tested at the top level needs its own Verilator build of the block (5 to 9 minutes), so the mutant
-stage is the longest part of `make ci` and its full time has not been measured.
+stage is the longest part of `make ci` and keeps it above its 30-minute aim.
 
 ## Known issues
 
@@ -99,6 +99,7 @@ reason. A test named here in backquotes does not fail `make test`.
 - The formal proofs do not cover the histogrammer's one-line-per-address rule (only its
   pending-write list) or the merge's link join and M, which simulation alone checks.
 - Coverage counted per instance point, rather than per source line, is 89.4 percent of lines.
+- `make ci` takes 48 minutes against an aim of 30, mostly in the mutant stage.
 - The histogram count latency has little margin: 2320 ns worst over 13 seeds of `hist_latency`
   against 2.5 us.
 - Place and route (`make pnr`) and the gate-level simulation of the netlist are not built. The

@@ -4,7 +4,7 @@ set -euo pipefail
 
 repo=$(cd "$(dirname "$0")/.." && pwd)
 out=$(mkdir -p "${1:-$repo/build/coverage}" && cd "${1:-$repo/build/coverage}" && pwd)
-jobs=$(nproc)
+jobs=${JOBS:-$(nproc)}
 exclusions=$repo/scripts/coverage_exclusions.txt
 minimum=${COVERAGE_MIN:-90}
 

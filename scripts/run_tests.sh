@@ -2,7 +2,7 @@
 # build the testbenches, run the unit tests and the regression lists, and report
 set -uo pipefail
 build=$(realpath -m "${1:-build}")
-jobs=$(nproc)
+jobs=${JOBS:-$(nproc)}
 results="$build/results"
 mkdir -p "$results"
 rm -f "$results"/*

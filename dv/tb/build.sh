@@ -5,7 +5,7 @@ set -e
 repo=$(cd "$(dirname "$0")/../.." && pwd)
 out=$(mkdir -p "${1:-$repo/build/tb}" && cd "${1:-$repo/build/tb}" && pwd)
 filelist=${FILELIST:-$repo/rtl/fc_cdu.f}
-jobs=$(nproc)
+jobs=${JOBS:-$(nproc)}
 
 # paths in the file list are relative to the repository root
 sources=$(grep -v -e '^[[:space:]]*$' -e '^[[:space:]]*#' -e '^[[:space:]]*//' "$filelist" |

@@ -11,7 +11,7 @@ sources=(rtl/fc_pkg.sv rtl/fc_fifo.sv rtl/fc_skid.sv rtl/fc_ram_1r1w.sv rtl/fc_c
 status=0
 
 for delayed in 1 0; do
-  (cd "$root" && verilator --cc --exe --build --assert -O2 -j "$(nproc)" \
+  (cd "$root" && verilator --cc --exe --build --assert -O2 -j "${JOBS:-$(nproc)}" \
     --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style \
     -Irtl -GDelayedEn=$delayed --top-module tb_coinc \

@@ -4,7 +4,7 @@ root=$(cd "$(dirname "$0")/../../.." && pwd)
 build=$(realpath -m "${1:-$root/build/hist}")
 mkdir -p "$build"
 
-verilator --cc --exe --build -j "$(nproc)" --assert -Wno-fatal \
+verilator --cc --exe --build -j "${JOBS:-$(nproc)}" --assert -Wno-fatal \
   -Mdir "$build/obj" -I"$root/rtl" \
   -CFLAGS "-O2 -std=c++17" \
   --top-module tb_hist \

@@ -10,7 +10,7 @@ status=0
 
 for links in 2 4 32; do
   dir="$out/n$links"
-  (cd "$root" && verilator --cc --exe --build --assert -O2 -j "$(nproc)" \
+  (cd "$root" && verilator --cc --exe --build --assert -O2 -j "${JOBS:-$(nproc)}" \
     --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style \
     -Irtl -GNumLinks="$links" --top-module fc_merge \

@@ -23,6 +23,8 @@ rtl/fc_listmode.sv
 rtl/fc_hist_addr.sv
 rtl/fc_hist_pending.sv
 rtl/fc_hist_exec.sv
+rtl/fc_hist_lines.sv
+rtl/fc_hist_mem.sv
 rtl/fc_hist.sv
 rtl/fc_axi_mux.sv
 rtl/fc_csr_banks.sv

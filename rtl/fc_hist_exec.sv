@@ -1,19 +1,21 @@
 module fc_hist_exec
   import fc_pkg::*;
 #(
+    parameter  int unsigned Lines = HistLines,
+    localparam int unsigned LineW = $clog2(Lines),
     localparam int unsigned SlotW = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // operation from the decide stage, with its line read in the same cycle
-    input logic                 op_valid_i,
-    input logic                 op_incr_i,
-    input logic                 op_alloc_i,
-    input logic                 op_merge_i,
-    input logic [HistLineW-1:0] op_line_i,
-    input logic [    SlotW-1:0] op_slot_i,
-    input logic [ AxiDataW-1:0] op_fill_i,
+    input logic                op_valid_i,
+    input logic                op_incr_i,
+    input logic                op_alloc_i,
+    input logic                op_merge_i,
+    input logic [   LineW-1:0] op_line_i,
+    input logic [   SlotW-1:0] op_slot_i,
+    input logic [AxiDataW-1:0] op_fill_i,
 
     // the line before the operation, one cycle later
     output logic        [AxiDataW-1:0] line_o,
@@ -28,7 +30,7 @@ module fc_hist_exec
   localparam int unsigned SatDrainMax = 6;
   localparam logic [CounterW-1:0] CounterMax = '1;
 
-  typedef logic [HistLineW-1:0] line_t;
+  typedef logic [LineW-1:0] line_t;
   typedef logic [CountersPerLine-1:0][CounterW-1:0] line_data_t;
 
   logic                      valid_q;
@@ -91,7 +93,7 @@ module fc_hist_exec
 
   // line data array
   fc_ram_1r1w #(
-      .Depth(HistLines),
+      .Depth(Lines),
       .Width(AxiDataW)
   ) u_data (
       .clk_i       (clk_i),
@@ -178,8 +180,8 @@ module fc_hist_exec
 
 `ifndef SYNTHESIS
   // a copy of the array in flops checks that the bypass returns the latest write
-  line_data_t                 shadow_q         [HistLines];
-  logic       [HistLines-1:0] shadow_written_q;
+  line_data_t             shadow_q         [Lines];
+  logic       [Lines-1:0] shadow_written_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

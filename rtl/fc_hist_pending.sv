@@ -2,6 +2,8 @@ module fc_hist_pending
   import fc_pkg::*;
 #(
     parameter int unsigned Depth = 32,
+    parameter int unsigned Lines = HistLines,
+    localparam int unsigned LineW = $clog2(Lines),
     localparam int unsigned LineAddrW = AddrW - 5,
     localparam int unsigned CarryW = StatW,
     localparam int unsigned CountW = $clog2(Depth + 1)
@@ -14,7 +16,7 @@ module fc_hist_pending
     input logic [LineAddrW-1:0] push_addr_i,
     input logic [   CarryW-1:0] push_carry_i,
     input logic                 push_owned_i,
-    input logic [HistLineW-1:0] push_line_i,
+    input logic [    LineW-1:0] push_line_i,
     input logic [          1:0] push_frame_i,
     input logic                 push_drain_i,
 
@@ -24,11 +26,11 @@ module fc_hist_pending
     output logic [LineAddrW-1:0] head_addr_o,
     output logic [   CarryW-1:0] head_carry_o,
     output logic                 head_owned_o,
-    output logic [HistLineW-1:0] head_line_o,
+    output logic [    LineW-1:0] head_line_o,
 
     // line reused while its write is outstanding
-    input logic                 disown_i,
-    input logic [HistLineW-1:0] disown_line_i,
+    input logic             disown_i,
+    input logic [LineW-1:0] disown_line_i,
 
     // frame switch
     input  logic close_i,
@@ -51,7 +53,7 @@ module fc_hist_pending
   logic [LineAddrW-1:0] addr_q  [Depth];
   logic [   CarryW-1:0] carry_q [Depth];
   logic [    Depth-1:0] owned_q;
-  logic [HistLineW-1:0] line_q  [Depth];
+  logic [    LineW-1:0] line_q  [Depth];
   logic [          1:0] frame_q [Depth];
   logic [    Depth-1:0] drain_q;
   logic [     PtrW-1:0] head_q;

@@ -17,13 +17,31 @@ The unit is built from the following modules.
 =================== ===========================================================
 Module              Contents
 =================== ===========================================================
-``fc_hist``         input queue, tag compare, line table, decide stage, fill
-                    and write queues
+``fc_hist``         input queue and the connections of the units below
 ``fc_hist_addr``    bin index and byte address, six pipeline stages and a
                     two-entry output
+``fc_hist_lines``   tag compare, line table, victim and write-back choice,
+                    decide stage, status outputs
 ``fc_hist_exec``    execute stage: line data array, bypass, saturating adds
+``fc_hist_mem``     response buffers, write queue with AW and W, fill queue
+                    with AR
 ``fc_hist_pending`` pending-write list of 32 entries with its address compare
 =================== ===========================================================
+
+The size of the cache is set by parameters of ``fc_hist``, which pass down to
+the units. The defaults are the full size. A reduced build for layout may
+lower ``Lines`` (a power of two) and ``MaxFills`` together. ``MaxFills`` must
+be below ``Lines``, and ``PendingDepth`` must not be below ``Lines``.
+
+================ ======= ======================================================
+Parameter        Default Meaning
+================ ======= ======================================================
+``Lines``        32      cache lines, at most 32 because a fill id is its line
+``MaxFills``     24      fills in flight
+``PendingDepth`` 32      entries of the pending-write list
+``InputDepth``   16      entries of the input queue
+``QueueDepth``   4       entries of the write queue
+================ ======= ======================================================
 
 Ports
 -----
@@ -149,8 +167,12 @@ head of the queue holds back those behind it. A fill's id is its line number,
 so fills return in any order.
 
 When the fill returns, each counter becomes the fill value plus its pending
-count, saturated at 65,535. The line is then resident and dirty, and is
-written back in the next free cycle if it is already due.
+count, saturated at 65,535. A line that is already due (or being drained) is
+written back with the merged data in the same decide cycle, when the
+pending-write list and the write queue have room. Otherwise the line is
+resident and dirty and waits for the write-back choice like any other line.
+With the default age the fill always returns due, so a count in a filling
+line is written one decide cycle after its fill data arrives.
 
 Write-back and replacement
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -161,12 +183,18 @@ takes further increments. A line with a write-back outstanding is not written
 again until the response returns, so there is at most one write of an address
 in flight.
 
-The victim of a miss is the lowest invalid line, else the next line at or
-after a round-robin pointer that is resident, not being drained and without an
-outstanding write, else the next such line that is clean and still waits for
-its write response. The last choice is made only when no other line can go,
-because a later miss to that address must wait for the response before its
-fill. The pointer moves past every resident victim. A dirty victim is written
+The victim of a miss is the lowest invalid line, else the first line at or
+after a round-robin pointer in the first of these sets that is not empty:
+
+1. resident, clean, not being drained and without an outstanding write,
+2. resident, dirty, not being drained and without an outstanding write,
+3. resident, clean, not being drained and still waiting for its write
+   response.
+
+The last two sets are used only when no clean line can go, because their
+victims leave a write of their address outstanding, and a later miss to that
+address waits for the write response before its fill. The pointer moves past
+every resident victim. A dirty victim is written
 back at once (an eviction write). A clean victim with its write outstanding
 leaves that write without an owner. Lines that are filling, being drained, or
 dirty with a write outstanding are never victims, so a miss may wait for a
@@ -241,6 +269,62 @@ A later miss to the address fills from memory again, so memory plus
 ``error_o`` by one cycle. An increment that
 saturated and was then lost is counted in both ``count_sat_o`` and
 ``lost_amount_o``.
+
+Count latency
+-------------
+
+A count is in memory when the write beat that carries it is accepted, which is
+also the point the testbenches measure. Its write response follows one memory
+latency later. The bound below runs from the later single of a pair entering
+its link to that beat. It assumes the default 4 ns window, the default age of
+42 cycles (100 ns) and a memory that answers every request after 300 ns (128
+cycles of 2.353 ns).
+
+The increment's own fill sets the bound. A miss sends its fill right after its
+decide cycle, a hit on a filling line waits for the same fill, and the line is
+written back in the decide cycle of the fill return. A hit on a resident line
+is written back once it is due, or, when a write of the line is still
+outstanding, once that response returns, which is at most one memory latency
+after a write that left before the increment was decided. The age of 100 ns
+therefore lies under the fill term and does not add to it.
+
+=============================== ============ =================================
+Term                            Bound        Basis
+=============================== ============ =================================
+merge wait                      2,064 ns     S + 64 ns, the skew bound and the
+                                             heartbeat interval
+group close                     12 ns        W + 8 ns
+pipeline to the histogrammer    40 ns        ingress through ``fc_lor``, an
+                                             estimate not measured here
+input queue and address stages  24 cycles    16 entries and 8 stages ahead,
+                                             one decide cycle each
+decide cycles of other work     88 cycles    one per fill in flight (24), per
+                                             outstanding write (32) and per
+                                             line write-back (32)
+fixed path                      14 cycles    11 cycles from the input
+                                             handshake to AR, 3 from R to W
+AXI multiplexer                 4 cycles     AR 1, R 1, AW 2
+read channel order              23 cycles    other fill returns ready first
+memory latency                  128 cycles   one fill round trip
+total                           2,777 ns     2,116 ns and 281 cycles
+=============================== ============ =================================
+
+Fill returns, write responses and write-backs all come before an increment in
+the decide stage. The wait of an increment is shorter than the memory latency,
+so only the operations outstanding when it arrives can take its cycles, and
+each of them takes one.
+
+The bound is 277 ns above the 2.5 us target. The path of an increment that
+meets no queue sums to 2,460 ns, which leaves 17 cycles for the three queueing
+terms. The memory model of the top-level testbench adds up to 24 cycles of
+jitter to each response, which uses up that margin.
+
+The bound holds while every miss takes an invalid or clean line. A miss that
+has to take a dirty line, or a line still waiting for its write response,
+leaves a write of that address outstanding, and a later miss to it waits up to
+one more memory latency before its fill. Such writes can also fill the
+pending-write list, and a write-back then waits for the oldest response, up to
+one more memory latency.
 
 Reset
 -----

@@ -17,7 +17,7 @@ module fc_hist_exec
     input logic [   SlotW-1:0] op_slot_i,
     input logic [AxiDataW-1:0] op_fill_i,
 
-    // the line before the operation, one cycle later
+    // the line before the operation, or the merged line after a fill, one cycle later
     output logic        [AxiDataW-1:0] line_o,
     output count_step_t                count_sat_o
 );
@@ -108,7 +108,7 @@ module fc_hist_exec
   // the array returns the old word when a line is read in the cycle it is written, so the
   // last write is kept and used in its place
   assign old = (bypass_valid_q && bypass_line_q == line_q) ? bypass_data_q : read_data;
-  assign line_o = old;
+  assign line_o = merge_q ? result : old;
 
   always_comb begin
     result = old;
@@ -177,6 +177,9 @@ module fc_hist_exec
   assign count_sat_o = count_step_t'(sat_q) + count_step_t'(sat_drain);
 
   `FC_ASSERT(exec_one_op, op_valid_i |-> $onehot0({op_incr_i, op_alloc_i, op_merge_i}))
+
+  `FC_COVER(cov_saturation, valid_q && incr_q && sat)
+  `FC_COVER(cov_merge_saturation, total_valid_q && total_q != '0)
 
 `ifndef SYNTHESIS
   // a copy of the array in flops checks that the bypass returns the latest write

@@ -4,8 +4,8 @@ module fc_hist_lines
     parameter int unsigned Lines = HistLines,
     parameter int unsigned MaxFills = 24,
     parameter int unsigned PendingDepth = 32,
+    parameter int unsigned LineAddrW = AddrW - 5,
     localparam int unsigned LineW = $clog2(Lines),
-    localparam int unsigned LineAddrW = AddrW - 5,
     localparam int unsigned SlotW = 4,
     localparam int unsigned PendingCountW = $clog2(PendingDepth + 1)
 ) (
@@ -129,6 +129,7 @@ module fc_hist_lines
   logic       [     Lines-1:0] due_q;
   logic       [     Lines-1:0] write_candidate;
   logic       [     Lines-1:0] spare;
+  logic       [     Lines-1:0] clean;
   logic       [     Lines-1:0] idle;
   logic       [     Lines-1:0] waiting;
   logic                        write_next_found;
@@ -191,7 +192,8 @@ module fc_hist_lines
           dirty_q[line] && (due_q[line] || drain_q[line]);
       spare[line] = valid_q[line] && !filling_q[line] && !drain_q[line] &&
           (!write_busy_q[line] || !dirty_q[line]);
-      idle[line] = spare[line] && !write_busy_q[line];
+      clean[line] = spare[line] && !write_busy_q[line] && !dirty_q[line];
+      idle[line] = spare[line] && !write_busy_q[line] && dirty_q[line];
       waiting[line] = spare[line] && write_busy_q[line];
       invalid[line] = !valid_q[line];
     end
@@ -242,13 +244,18 @@ module fc_hist_lines
       end
     end
 
-    // an invalid line, else the next idle resident line from the pointer, else a clean line still
-    // waiting for its write response, because a miss to that address must wait for it, and the
-    // second choice comes from the other end so that it differs whenever two lines qualify
+    // an invalid line, else the next clean resident line from the pointer, else a dirty one, else
+    // a clean line still waiting for its write response. A dirty or waiting victim leaves a write
+    // of its address outstanding, and a later miss to it waits for the response before its fill,
+    // so those lines are taken last. The second choice comes from the other end so that it
+    // differs whenever two lines qualify.
     victim_next_found = 1'b1;
     if (invalid != '0) begin
       first_next  = next_from(invalid, '0);
       second_next = last_before(invalid, '0);
+    end else if (clean != '0) begin
+      first_next  = next_from(clean, victim_pointer_q);
+      second_next = last_before(clean, victim_pointer_q);
     end else if (idle != '0) begin
       first_next  = next_from(idle, victim_pointer_q);
       second_next = last_before(idle, victim_pointer_q);
@@ -380,7 +387,7 @@ module fc_hist_lines
       if (r_resp_i[1]) begin
         error_d = '{
             valid: 1'b1,
-            addr: {tag_q[r_line], 5'b0},
+            addr: AddrW'({tag_q[r_line], 5'b0}),
             id: r_id_i,
             resp: r_resp_i,
             read: 1'b1
@@ -397,6 +404,24 @@ module fc_hist_lines
         op_valid_o = 1'b1;
         op_merge_o = 1'b1;
         op_line_o = r_line;
+
+        // a line already due is written back with its merged data in the same cycle, so the
+        // fill return does not wait for the write-back choice of a later cycle
+        if ((due_q[r_line] || drain_q[r_line]) && write_room) begin
+          pending_push_o = 1'b1;
+          pending_push_addr_o = tag_q[r_line];
+          pending_push_carry_o = unwritten_q[r_line];
+          pending_push_owned_o = 1'b1;
+          pending_push_line_o = r_line;
+          pending_push_frame_o = frame_q[r_line];
+          pending_push_drain_o = drain_q[r_line];
+          unwritten_d[r_line] = '0;
+          dirty_d[r_line] = 1'b0;
+          age_d[r_line] = '0;
+          write_busy_d[r_line] = 1'b1;
+          write_push_o = 1'b1;
+          write_addr_o = tag_q[r_line];
+        end
       end
     end else if (b_valid_i) begin
       // write response, in issue order
@@ -404,7 +429,7 @@ module fc_hist_lines
       if (b_i.resp[1]) begin
         error_d = '{
             valid: 1'b1,
-            addr: {pending_head_addr_i, 5'b0},
+            addr: AddrW'({pending_head_addr_i, 5'b0}),
             id: b_i.id,
             resp: b_i.resp,
             read: 1'b0
@@ -618,12 +643,35 @@ module fc_hist_lines
     `FC_ASSERT(hist_dirty_flag, dirty_q[line] == (unwritten_q[line] != '0))
   end
 
-  // tags of valid lines differ
+  // one line per address
+  `FC_ASSERT(hist_filling_valid, (filling_q & ~valid_q) == '0)
+
   for (genvar first = 0; first < Lines; first++) begin : g_unique
     for (genvar second = first + 1; second < Lines; second++) begin : g_pair
       `FC_ASSERT(hist_unique_tag,
                  valid_q[first] && valid_q[second] |-> tag_q[first] != tag_q[second])
     end
   end
+
+  // the corrected hit vector is the exact compare, and no write is queued for an address that
+  // another line is filling
+  for (genvar line = 0; line < Lines; line++) begin : g_exact
+    `FC_ASSERT(hist_hit_exact,
+               d_valid_q && d_kind_q == ItemSingle |->
+               hit[line] == (valid_q[line] && tag_q[line] == d_line_addr_q))
+    `FC_ASSERT(hist_write_not_filling,
+               pending_push_o && pending_push_line_o != line_t'(line) |->
+               !(filling_q[line] && tag_q[line] == pending_push_addr_o))
+  end
+
+  // cases the tests must reach
+  `FC_COVER(cov_incr_in_flight, incr_taken && (hit & filling_q) != '0)
+  `FC_COVER(cov_pending_full, pending_count_i == PendingCountW'(PendingDepth))
+  `FC_COVER(cov_fills_max, fill_count_q == FillCountW'(MaxFills))
+  `FC_COVER(cov_fill_error, r_valid_i && r_resp_i[1])
+  `FC_COVER(cov_writeback_error, b_valid_i && b_i.resp[1])
+  `FC_COVER(cov_drain_old_frame, pending_close_o && d_new_frame_q && drain_d != drain_q)
+  `FC_COVER(cov_merge_write, r_take_o && op_merge_o && write_push_o)
+  `FC_COVER(cov_dirty_victim, alloc && valid_q[victim] && dirty_q[victim])
 
 endmodule

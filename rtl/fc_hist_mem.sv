@@ -4,8 +4,8 @@ module fc_hist_mem
     parameter int unsigned Lines = HistLines,
     parameter int unsigned PendingDepth = 32,
     parameter int unsigned QueueDepth = 4,
-    localparam int unsigned LineW = $clog2(Lines),
-    localparam int unsigned LineAddrW = AddrW - 5
+    parameter int unsigned LineAddrW = AddrW - 5,
+    localparam int unsigned LineW = $clog2(Lines)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -162,7 +162,7 @@ module fc_hist_mem
   );
 
   assign aw_valid_o = queue_out_valid && !aw_sent_q;
-  assign aw_o = '{id: HistWriteId, addr: {queue_out.addr, 5'b0}, len: '0};
+  assign aw_o = '{id: HistWriteId, addr: AddrW'({queue_out.addr, 5'b0}), len: '0};
   assign w_valid_o = queue_out_valid && !w_sent_q;
   assign w_o = '{data: queue_out.data, strb: '1, last: 1'b1};
   assign aw_done = aw_sent_q || (aw_valid_o && aw_ready_i);
@@ -216,7 +216,7 @@ module fc_hist_mem
 
   always_ff @(posedge clk_i) begin
     if (fill_head_ready) begin
-      ar_q <= '{id: AxiIdW'(fill_head), addr: {fill_addr_i, 5'b0}, len: '0};
+      ar_q <= '{id: AxiIdW'(fill_head), addr: AddrW'({fill_addr_i, 5'b0}), len: '0};
     end
   end
 
@@ -234,5 +234,8 @@ module fc_hist_mem
   `FC_ASSERT(hist_b_room, b_valid_i |-> b_buffer_ready)
   `FC_ASSERT(hist_queue_room, queue_in_valid |-> queue_in_ready)
   `FC_ASSERT(hist_fill_room, fill_push_i |-> fill_in_ready)
+
+  // no fill leaves while a write of its address is pending
+  `FC_ASSERT(hist_fill_clear, fill_head_ready |-> !fill_blocked_i)
 
 endmodule

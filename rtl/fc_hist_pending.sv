@@ -3,8 +3,8 @@ module fc_hist_pending
 #(
     parameter int unsigned Depth = 32,
     parameter int unsigned Lines = HistLines,
+    parameter int unsigned LineAddrW = AddrW - 5,
     localparam int unsigned LineW = $clog2(Lines),
-    localparam int unsigned LineAddrW = AddrW - 5,
     localparam int unsigned CarryW = StatW,
     localparam int unsigned CountW = $clog2(Depth + 1)
 ) (

@@ -16,6 +16,6 @@ verilator --cc --exe --build -j "${JOBS:-$(nproc)}" --assert -Wno-fatal \
 status=0
 for seed in ${HIST_SEEDS:-7 1234 99991}; do
   echo "seed $seed"
-  "$build/obj/Vtb_hist" "$seed" || status=1
+  "$build/obj/Vtb_hist" "$seed" ${HIST_TEST:+"$HIST_TEST"} || status=1
 done
 exit $status

@@ -1,4 +1,7 @@
 #include <verilated.h>
+#if VM_COVERAGE
+#include <verilated_cov.h>
+#endif
 
 #include <algorithm>
 #include <array>
@@ -23,6 +26,14 @@ constexpr int kSlots = 16;
 constexpr int kWriteId = 0x21;
 constexpr int kLines = 32;
 constexpr uint16_t kMax = 0xffff;
+
+// count latency terms: the upstream part (merge wait S + 64 ns, group close W + 8 ns at the
+// default 4 ns window, 40 ns of pipeline), and the histogrammer's bound in cycles (fixed path,
+// input queue, decide cycles of fill returns, write responses and write-backs, read channel
+// order, memory latency)
+constexpr double kUpstreamNs = 2064.0 + 12.0 + 40.0;
+constexpr uint64_t kMemoryCycles = 128;
+constexpr uint64_t kBoundCycles = 14 + 24 + (24 + 32 + 32) + 23 + kMemoryCycles;
 
 using Line = std::array<uint16_t, kSlots>;
 
@@ -85,7 +96,12 @@ class Bench {
     top_->rst_ni = 1;
   }
 
-  ~Bench() { top_->final(); }
+  ~Bench() {
+    top_->final();
+#if VM_COVERAGE
+    context_->coveragep()->write(("coverage_" + name_ + ".dat").c_str());
+#endif
+  }
 
   // settings
   void set_bank(int epoch, const Bank& bank) {
@@ -319,6 +335,12 @@ class Bench {
   uint64_t sat_total() const { return sat_total_; }
   uint64_t max_fills() const { return max_fills_; }
   double max_latency_ns() const { return max_latency_ * 1000.0 / 425.0; }
+  uint64_t max_latency() const { return max_latency_; }
+  uint64_t max_written_latency() const { return max_written_latency_; }
+  void clear_latency() {
+    max_latency_ = 0;
+    max_written_latency_ = 0;
+  }
   uint64_t frames_done() const { return frames_done_; }
   uint64_t order_violations() const { return order_violations_; }
   std::map<uint64_t, Line>& expected() { return expected_; }
@@ -462,6 +484,7 @@ class Bench {
       write.line = aw_queue_.front();
       write.data = w_queue_.front();
       write.resp = 0;
+      measure_written(write.line, write.data);
       if (coin(opt_.write_error)) {
         write.resp = (rng_() & 1) ? 2 : 3;
         error_lines_.insert(write.line);
@@ -539,6 +562,20 @@ class Bench {
     }
   }
 
+  // cycles from an increment entering the block to the write beat that carries it
+  void measure_written(uint64_t line, const Line& data) {
+    const Line& start = initial_.at(line);
+    for (int s = 0; s < kSlots; s++) {
+      auto it = written_arrivals_.find(line * kSlots + s);
+      if (it == written_arrivals_.end()) continue;
+      while (!it->second.empty() && written_[it->first] < data[s] - start[s]) {
+        max_written_latency_ = std::max<uint64_t>(max_written_latency_, cycle_ - it->second.front());
+        it->second.pop_front();
+        written_[it->first]++;
+      }
+    }
+  }
+
   void accept(const Item& item) {
     if (item.token) {
       releases_pending_++;
@@ -563,6 +600,7 @@ class Bench {
     memory_line(line);
     expected_[line][slot]++;
     arrivals_[word].push_back(cycle_);
+    written_arrivals_[word].push_back(cycle_);
     frame_lines_[item.epoch].insert(line);
     incr_sent_++;
   }
@@ -601,6 +639,9 @@ class Bench {
   std::map<uint64_t, std::deque<uint64_t>> arrivals_;
   std::map<uint64_t, int> landed_;
   uint64_t max_latency_ = 0;
+  std::map<uint64_t, std::deque<uint64_t>> written_arrivals_;
+  std::map<uint64_t, int> written_;
+  uint64_t max_written_latency_ = 0;
   uint64_t lost_cleared_ = 0;
   std::set<uint64_t> frame_lines_[2];
   std::multiset<uint64_t> outstanding_;
@@ -938,6 +979,85 @@ void test_age(uint32_t seed) {
   report("age", bench, note);
 }
 
+// worst cases of the count latency against a memory that answers after exactly 300 ns: a burst of
+// 24 misses that reaches the fill limit, a hit on a line whose write has just left, and a burst
+// queued behind the fill returns of another, checked against the derived bound or, with the
+// upstream part added, against the 2.5 us target
+void test_latency(uint32_t seed, bool target) {
+  const char* name = target ? "latency_target" : "latency_bound";
+  Options opt;
+  opt.seed = seed;
+  opt.age = 42;
+  opt.latency_min = kMemoryCycles;
+  opt.latency_max = kMemoryCycles;
+  Bench bench(name, opt);
+  uint64_t burst_cycles = 0;
+  uint64_t write_cycles = 0;
+  uint64_t steal_cycles = 0;
+
+  // bursts after the lines are resident and clean, so every miss replaces a clean line
+  for (int round = 0; round < 4; round++) {
+    bench.run_until_idle(20000);
+    bench.run(2 * kMemoryCycles);
+    bench.clear_latency();
+    for (int i = 0; i < 24; i++) bench.offer(bench.increment(round, i, 0, 0));
+    bench.offer(bench.increment(round, 23, 0, 1));
+    bench.run_until_idle(20000);
+    // idle is judged at the ports, so a write that follows a fill return may still be ahead
+    bench.run(4 * kMemoryCycles);
+    burst_cycles = std::max(burst_cycles, bench.max_written_latency());
+  }
+
+  // a hit on a line whose write-back has just left waits for its response
+  for (int round = 0; round < 8; round++) {
+    bench.run_until_idle(20000);
+    bench.run(2 * kMemoryCycles);
+    bench.clear_latency();
+    bench.offer(bench.increment(3, 16 + round, 0, 2));
+    bench.run(40 + 3 * round);
+    bench.offer(bench.increment(3, 16 + round, 0, 3));
+    bench.run_until_idle(20000);
+    bench.run(4 * kMemoryCycles);
+    write_cycles = std::max(write_cycles, bench.max_written_latency());
+  }
+
+  // a second burst meets the fill returns of the first, so the input queue backs up while every
+  // return takes a decide cycle, and the last increment misses behind it
+  for (int round = 0; round < 4; round++) {
+    bench.run_until_idle(20000);
+    bench.run(2 * kMemoryCycles);
+    bench.clear_latency();
+    for (int i = 0; i < 24; i++) bench.offer(bench.increment(20 + round, i, 0, 0));
+    bench.run(kMemoryCycles - 8 + 2 * round);
+    for (int i = 0; i < 23; i++) bench.offer(bench.increment(20 + round, i, 0, 5));
+    bench.offer(bench.increment(20 + round, 24, 0, 0));
+    bench.run_until_idle(20000);
+    bench.run(4 * kMemoryCycles);
+    steal_cycles = std::max(steal_cycles, bench.max_written_latency());
+  }
+
+  bench.token(true);
+  bench.run_until_idle(20000);
+  bench.check_memory(true);
+  bench.check(bench.max_fills() == 24, "burst did not reach the fill limit");
+  uint64_t worst = std::max({burst_cycles, write_cycles, steal_cycles});
+  double total_ns = kUpstreamNs + worst * 1000.0 / 425.0;
+  if (target) {
+    bench.check(total_ns <= 2500.0, "upstream part plus count latency above 2.5 us");
+  } else {
+    bench.check(worst <= kBoundCycles, "count latency above the derived bound");
+  }
+  char note[200];
+  std::snprintf(note, sizeof note,
+                "to the write beat: burst %llu, write outstanding %llu, queue behind fill returns "
+                "%llu, bound %llu cycles, with the upstream part %.0f ns",
+                static_cast<unsigned long long>(burst_cycles),
+                static_cast<unsigned long long>(write_cycles),
+                static_cast<unsigned long long>(steal_cycles),
+                static_cast<unsigned long long>(kBoundCycles), total_ns);
+  report(name, bench, note);
+}
+
 // errors on fills and write-backs
 void test_errors(uint32_t seed) {
   Options opt;
@@ -1009,6 +1129,10 @@ int main(int argc, char** argv) {
   if (wanted("shared_buffer")) test_shared_buffer(seed);
   if (wanted("arithmetic")) test_arithmetic(seed);
   if (wanted("age")) test_age(seed);
+  if (wanted("latency_bound")) test_latency(seed, false);
+  // the derived bound is above the target, so the target check runs only by name, as its own
+  // regression entry
+  if (only == "latency_target") test_latency(seed, true);
   if (wanted("errors")) test_errors(seed);
   if (wanted("reset")) test_reset(seed);
 

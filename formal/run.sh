@@ -16,10 +16,13 @@ proofs=(
   "merge_links4_reset merge.sby links4_reset full"
   "hist_pending_depth2 hist_pending.sby depth2 full"
   "hist_pending_depth3 hist_pending.sby depth3 full"
+  "hist_lines_pending2 hist_lines.sby pending2 full"
+  "hist_lines_pending4 hist_lines.sby pending4 full"
   "reorder_entries2 reorder.sby entries2 full"
   "reorder_entries3 reorder.sby entries3 full"
   "merge_links2_cover merge.sby links2_cover cover"
   "hist_pending_depth2_cover hist_pending.sby depth2_cover cover"
+  "hist_lines_pending2_cover hist_lines.sby pending2_cover cover"
   "reorder_entries2_cover reorder.sby entries2_cover cover"
 )
 

@@ -387,7 +387,9 @@ would show as a wrong count.
 The models leave out the bin address stages (pure delay), the sixteen slots of
 a line (they never interact), the age counter (one start state makes a dirty line due at
 once, the other lets only drains and evictions write), the round-robin victim
-pointer (the models take the lowest qualifying line), AXI ready back-pressure
+pointer and the preference for clean victims (the models take the lowest
+qualifying line), the write-back in the cycle of a fill return (the models
+write the line back in a later step), AXI ready back-pressure
 (the queues are modelled instead), the 24-fill limit at full size (one fill
 at a time in the pipeline model), the adder pipeline that reports merged
 saturations, and reset. The message
@@ -437,6 +439,48 @@ marked line is not needed for correctness. The wait is kept because without
 it a stream of hits to a shared buffer could keep the line dirty and delay
 frame done without bound.
 
+Formal proofs
+-------------
+
+The rule of one line per address is proved with SymbiYosys on
+``fc_hist_lines``, ``fc_hist_mem`` and ``fc_hist_pending`` together, at 4
+lines, 2 fills in flight, a write queue of 2 and a pending-write list of 2 or
+4 entries. Line addresses have 3 free bits, because tags are only compared for
+equality. The wrapper ``formal/fc_hist_lines_check.sv`` drives the compare
+stage freely and answers as a memory would: a fill returns once for each
+accepted AR, with or without an error, and a write response follows once the
+address and data of a write are both taken, in order. The response buffers
+are left out, and responses go straight to the decide stage.
+
+The proved properties are:
+
+- no two valid lines hold the same address, and every filling line is valid,
+- no pending-write entry holds the address of a line whose fill has been sent
+  and not yet decided,
+- an AR is sent only for a valid filling line,
+- the corrected hit vector of the decide stage is the exact compare.
+
+The induction also needs invariants of the fill queue, the pending-write list
+and the ownership of writes, which are asserted and proved with them. Each
+proof is a k-induction of depth 12 with ``smtbmc`` and yices. A cover run
+reaches both fills in flight with every line valid, a fill held by a full
+pending-write list, and an eviction write at the head of the list while a line
+fills.
+
+============================= ===========================================
+Proof                         Result
+============================= ===========================================
+``hist_lines_pending2``       full proof, 56 s
+``hist_lines_pending4``       full proof, 119 s
+``hist_lines_pending2_cover`` every cover reached by step 13, 428 s
+============================= ===========================================
+
+The same properties run in every simulation as concurrent assertions of the
+units (``hist_unique_tag``, ``hist_filling_valid``, ``hist_hit_exact``,
+``hist_write_not_filling`` and ``hist_fill_clear``). The last two together
+give the second property, since a write is never queued for the address of a
+filling line and a fill never leaves while its address is in the list.
+
 Unit testbench
 --------------
 
@@ -477,7 +521,35 @@ Test                 Checks
                      equal to what memory lacks, every error reported
 ``reset``            reset in mid-traffic, AXI valid low in reset, new traffic
                      from the first cycle after
+``latency_bound``    the count latency against the bound of 277 cycles, with
+                     the memory answering after exactly 128 cycles: a burst of
+                     24 misses, a hit on a line whose write has just left, and
+                     a burst queued behind the fill returns of another
+``latency_target``   the same cases with the upstream part of 2,116 ns added,
+                     against 2.5 us
 ==================== ==========================================================
+
+``latency_target`` fails, because the derived bound is above the target. It
+runs only when named, and ``dv/unit/hist_latency/run.sh`` runs it as a
+regression entry of its own, so that the other tests keep their verdict.
+
+The unit assertions include the cover points below. All of them are reached by
+the three seeds of the unit testbench.
+
+============================ ==================================================
+Cover point                  Case
+============================ ==================================================
+``cov_incr_in_flight``       an increment to a line whose fill is in flight
+``cov_saturation``           an increment that finds its counter at 65,535
+``cov_merge_saturation``     a fill return whose merge saturates
+``cov_pending_full``         the pending-write list full
+``cov_fills_max``            24 fills in flight
+``cov_fill_error``           a fill that returns SLVERR or DECERR
+``cov_writeback_error``      a write-back that returns SLVERR or DECERR
+``cov_drain_old_frame``      a frame switch that marks lines of the old frame
+``cov_merge_write``          a write-back in the cycle of its fill return
+``cov_dirty_victim``         a dirty line replaced by a miss
+============================ ==================================================
 
 Measured results
 ~~~~~~~~~~~~~~~~
@@ -485,14 +557,18 @@ Measured results
 ===================================== =========================================
 Measurement                           Result (three seeds)
 ===================================== =========================================
-hits                                  4,000 in 3,999 cycles, no stall
+hits                                  4,000 in 4,000 cycles, no stall
 random misses at 40 M/s, 300 ns       no stall cycle, up to 24 fills in flight
 as above, with random AXI ready       no stall cycle, up to 24 fills in flight
-increment taken to count in memory    at most 860 ns at 40 M/s and at a low
-                                      rate, with an age of 42 cycles (100 ns)
+increment taken to count in memory    at most 972 ns at 40 M/s and 734 ns at a
+                                      low rate, with an age of 42 cycles
+increment taken to write beat,        143 cycles (burst), 150 cycles (write
+``latency_bound`` cases               outstanding), 205 cycles (queue behind
+                                      fill returns), against 277
 ===================================== =========================================
 
 The fill limit of 24 is reached at the peaks of the random arrivals, and the
-16-entry input queue absorbs them. The latency is measured to the moment the
-memory model applies the write, and it includes one fill and one write round
-trip.
+16-entry input queue absorbs them. The first latency is measured to the moment
+the memory model applies the write, and it includes one fill and one write
+round trip. With the upstream part added, the worst ``latency_bound`` case is
+2,598 ns.

@@ -521,6 +521,8 @@ Test                 Checks
                      equal to what memory lacks, every error reported
 ``reset``            reset in mid-traffic, AXI valid low in reset, new traffic
                      from the first cycle after
+``clean_victims``    misses take clean lines while dirty lines wait for their
+                     age, so no eviction write is issued
 ``latency_bound``    the count latency against the bound of 277 cycles, with
                      the memory answering after exactly 128 cycles: a burst of
                      24 misses, a hit on a line whose write has just left, and

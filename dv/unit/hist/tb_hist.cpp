@@ -334,6 +334,7 @@ class Bench {
   uint64_t lost_total() const { return lost_total_; }
   uint64_t sat_total() const { return sat_total_; }
   uint64_t max_fills() const { return max_fills_; }
+  uint64_t aw_count() const { return aw_count_; }
   double max_latency_ns() const { return max_latency_ * 1000.0 / 425.0; }
   uint64_t max_latency() const { return max_latency_; }
   uint64_t max_written_latency() const { return max_written_latency_; }
@@ -468,6 +469,7 @@ class Bench {
       check(!reading_.count(line), "write of an address with a fill outstanding");
       aw_queue_.push_back(line);
       outstanding_.insert(line);
+      aw_count_++;
     }
     if (top_->w_valid_o && top_->w_ready_i) {
       Line data;
@@ -662,6 +664,7 @@ class Bench {
   uint64_t stall_cycles_ = 0, offered_cycles_ = 0;
   uint64_t fills_in_flight_ = 0, max_fills_ = 0;
   uint64_t frames_done_ = 0, order_violations_ = 0;
+  uint64_t aw_count_ = 0;
   int frames_pending_ = 0, releases_pending_ = 0;
 };
 
@@ -979,6 +982,32 @@ void test_age(uint32_t seed) {
   report("age", bench, note);
 }
 
+// misses take clean lines while there are any, so no dirty line is evicted with a write that a
+// later miss to its address would have to wait for
+void test_clean_victims(uint32_t seed) {
+  Options opt;
+  opt.seed = seed;
+  opt.age = 42;
+  Bench bench("clean_victims", opt);
+  for (int i = 0; i < kLines; i++) bench.offer(bench.increment(0, i, 0, 0));
+  bench.run_until_idle(20000);
+  bench.run(4 * kMemoryCycles);
+
+  // half the lines dirty and far from due, then misses that need the other half
+  bench.set_age(60000);
+  for (int i = 0; i < kLines / 2; i++) bench.offer(bench.increment(0, 2 * i, 0, 1));
+  bench.run(100);
+  uint64_t writes = bench.aw_count();
+  for (int i = 0; i < kLines / 2; i++) bench.offer(bench.increment(1, i, 0, 0));
+  bench.run(4 * kMemoryCycles);
+  bench.check(bench.aw_count() == writes, "a dirty line was evicted while clean lines were free");
+
+  bench.token(true);
+  bench.run_until_idle(20000);
+  bench.check_memory(true);
+  report("clean_victims", bench);
+}
+
 // worst cases of the count latency against a memory that answers after exactly 300 ns: a burst of
 // 24 misses that reaches the fill limit, a hit on a line whose write has just left, and a burst
 // queued behind the fill returns of another, checked against the derived bound or, with the
@@ -1129,6 +1158,7 @@ int main(int argc, char** argv) {
   if (wanted("shared_buffer")) test_shared_buffer(seed);
   if (wanted("arithmetic")) test_arithmetic(seed);
   if (wanted("age")) test_age(seed);
+  if (wanted("clean_victims")) test_clean_victims(seed);
   if (wanted("latency_bound")) test_latency(seed, false);
   // the derived bound is above the target, so the target check runs only by name, as its own
   // regression entry

@@ -144,58 +144,115 @@ as a bad crystal.
 Time extension and drops on arrival
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each link keeps the full time P of its previous beat that passed the order check, and a time
-reference flag. Every accepted beat of an enabled link is handled as follows, and the first rule
-that applies decides its outcome.
+Every rule in this section is a function of what is seen at the ports: the ``tvalid``, ``tready``
+and ``tdata`` of every link in every cycle and the APB writes of ``LINK_ENABLE`` and ``SKEW``.
+Cycles are counted at the ports, and a beat accepted in cycle c is said to be handled in cycle c.
+The internal pipeline is hidden behind one fixed lag.
+
+.. list-table::
+   :header-rows: 1
+
+   * - symbol
+     - value
+   * - L
+     - log2(NumLinks), 5 for 32 links
+   * - Lag
+     - L + 6 cycles, 11 for 32 links
+   * - S(c)
+     - the value of ``SKEW`` in cycle c. A write that completes in cycle w changes it from cycle
+       w + 1.
+
+Only the beats of a link that runs in cycle c (see Link enable) are handled. The beats of any other
+link are discarded and counted in ``COUNT[25]`` only.
+
+Each link keeps the full time P of its last beat that passed the order check, a time reference
+flag and a count of forward jumps. P is invalid, and the link has no time reference, until its first
+heartbeat after it starts running. A beat sets P when rule 4 or rule 6 below gives P a new value,
+and its time is then said to be delivered.
+
+Before the rules are applied to a beat handled in cycle c, a link with a time reference loses it if
+P (before this beat) is before M(c - Lag) - 2^36, because its singles could no longer be extended
+correctly. The first rule that applies then decides the outcome of the beat.
 
 #. A beat with a reserved kind is dropped as a format error.
-#. A heartbeat at h sets the time reference and P = h if the link has no time reference. Otherwise a
-   heartbeat with h before P is dropped as out of order, and any other heartbeat sets P = h. A
+#. A heartbeat at h before a valid P is dropped as out of order.
+#. A heartbeat on a link with a time reference, whose 48-bit difference ``h - P`` read as a signed
+   number is 2^13 or more, is dropped as a forward jump.
+#. Any other heartbeat sets P = h and the time reference, and clears the forward-jump count. A
    heartbeat is never stored.
 #. A single on a link without a time reference is dropped as having no reference.
 #. A single's 37-bit difference ``d = (low - P[36:0]) mod 2^37`` is read as a signed number. A
-   negative d means the single is out of order. A d of 2^13 or more cannot come from a module that
-   keeps the heartbeat contract (consecutive beats are at most 64 ns apart), and is dropped as out of
-   order too. In both cases P is left unchanged. Otherwise the single's time is ``P + d`` and P takes
-   that time.
+   negative d is dropped as out of order. A d of 2^13 or more is dropped as a forward jump.
+   Otherwise the single's time is ``P + d``, P takes that time and the forward-jump count is cleared.
 #. A single whose local index has bit 10 set is dropped as a bad crystal.
-#. A single whose time is before the link's floor is dropped as late.
+#. A single accepted in cycle c whose time is before the floor F(c) is dropped as late.
 #. Any other single is written to the link's FIFO and counted as accepted.
 
-A link loses its time reference when P lags M (below) by more than 2^36 LSB, because its next single
-could no longer be extended correctly. Its singles are then dropped as having no reference until its
-next heartbeat.
+Out-of-order beats and forward jumps are counted together (``COUNT[4]``) and leave P unchanged. A
+step of 2^13 LSB or more cannot come from a module that keeps the heartbeat contract, because its
+consecutive beats are at most 64 ns (2^12 LSB) apart. The 16th forward jump since P was last set
+also clears the time reference, so the link's next heartbeat that is not before P sets P however far
+ahead it is. A single beat corrupted 2^13 LSB or more ahead therefore costs only itself. A module
+whose time really jumps ahead loses at most 16 beats as forward jumps, then its singles up to its
+next heartbeat as having no reference. A module whose time goes backward is recovered only by
+disabling and enabling its link.
 
-M is a register that takes the latest P over the enabled links and never decreases. Once valid it
-stays valid until reset. Each link has a floor, a register that never decreases either. When a
-link's FIFO is empty, the link offers the merge the watermark ``max(floor, P, M - S)`` and commits
-that value as its floor, so a silent link stops holding the merge back once it lags M by S. A
-single is never accepted below a watermark its link has already offered.
+M is the latest delivered time over all links. It is invalid until the first time is delivered.
+In each cycle c, M(c) is the latest of every time delivered in cycle c and M(c - 1), where a valid
+M(c - 1) is first advanced by 150 LSB if c is a stall cycle. A stall cycle is a cycle in which no
+running link accepts a beat and at least one running link holds ``tvalid`` high against a low
+``tready``. The stall advance (just under one clock period) keeps a silent link from holding the
+merge while every live link's FIFO is full.
 
-A link is backlogged from a cycle in which it holds ``tvalid`` high against a low ``tready`` until a
-cycle in which its FIFO is empty and ``tvalid`` is low. A backlogged link offers ``max(floor, P)``
-and never uses M - S, because its singles are waiting in the module behind back-pressure from the
-block and are not late. In any cycle in which no enabled link accepts a beat and at least one
-enabled link holds ``tvalid`` high against a low ``tready``, M advances by 150 LSB (just under one
-clock period), so a silent link cannot hold the merge while every live link's FIFO is full.
+A link that runs in cycle c is backlogged in cycle c when its ``tvalid`` is high and either its
+``tready`` is low in cycle c or it was backlogged in cycle c - 1. A backlog thus begins in a cycle in
+which the link holds ``tvalid`` high against a low ``tready``, and ends in the first later cycle in
+which ``tvalid`` is low. The singles of a backlogged link are waiting in the module behind
+back-pressure from the block, so they are not late.
 
-Time jumps forward are checked only for singles. A corrupted heartbeat far ahead of the link's time
-is accepted and moves P and M.
+Each running link has a floor F. For a link that starts running in cycle c0, F(c0 - 1) is
+M(c0 - Lag). In every cycle c in which the link runs, F(c) is F(c - 1) if the link is backlogged in
+cycle c, and otherwise the later of F(c - 1) and M(c - Lag) - S(c). An invalid M leaves F unchanged,
+and an invalid F makes no single late. F never decreases, so lowering ``SKEW`` takes effect only as
+M moves on.
 
-Tests of late singles keep their lateness clear of the band in which the outcome depends on cycle
-timing (M and the floors lag the arrivals by a few tens of cycles).
+The skew of a single accepted in cycle c is the latest time delivered by any link before cycle c,
+minus the single's time. A single is later than the skew bound when its skew exceeds S. While
+``SKEW`` is not changed, a single whose skew is at most S is never dropped as late, with two
+exceptions.
+
+* A single of a link that started running in cycle c0 is late if it is before M(c0 - Lag), because
+  the merge may already have released singles up to that time.
+* Stall cycles can carry M past every delivered time. If M(x) is later than every time delivered up
+  to cycle x, by an amount E, the floors that take M(x) - S in cycle x + Lag can pass the delivered
+  times less S by up to E. Stall cycles need a link held off by a full FIFO while no running link
+  delivers a beat, so this happens only under back-pressure from the block.
+
+A module whose time really jumps ahead by more than S breaks the skew bound. Once its next
+heartbeat sets P, M follows it, and the singles of the other links are dropped as late until they
+are within S of the new M.
+
+When a link holds no single it offers the merge the later of its floor and P, so a silent link stops
+holding the merge back once it lags M by S. A single is never accepted below a time its link has
+already offered.
 
 Link enable
 ~~~~~~~~~~~
 
-Disabling a link discards the singles in its FIFO (counted in its loss counter) and removes it from
-the merge and from M. M keeps its value. Enabling a link clears its time reference and, once M has
-settled (at most 64 cycles later), sets its floor to M, so no single of the link can be released
-behind singles that the merge has already passed. Until then its beats are discarded and counted in
-``COUNT[25]`` only. Singles then need the link's next heartbeat.
+A write that sets a link's bit of ``LINK_ENABLE`` and completes in cycle w (the APB access phase
+with ``apb_pready_o`` high) makes the link run from cycle c0 = w + 193, as long as the bit stays
+set. Its beats accepted from cycle w + 1 to cycle c0 - 1 are discarded and counted in ``COUNT[25]``
+only. It starts running with P invalid, no time reference and the floor F(c0 - 1) = M(c0 - Lag), so
+none of its singles can be released behind singles that the merge has already passed, and its
+first single needs a heartbeat.
 
-Watermarks only move while links deliver beats. Disabling every link freezes the singles still in the
-pipeline until a link is enabled again, so software ends a scan by letting the heartbeats of the
+A write that clears the bit and completes in cycle w makes cycle w the last in which the link runs.
+The singles in its FIFO are discarded and counted in its loss counter, and it leaves the merge. M
+keeps its value. A later write that sets the bit again restarts the count of 193 cycles from that
+write.
+
+Watermarks only move while links deliver beats. Disabling every link freezes the singles still in
+the pipeline until a link is enabled again, so software ends a scan by letting the heartbeats of the
 enabled links pass the last single by S plus 1 us before it disables them.
 
 Configuration registers
@@ -580,7 +637,7 @@ counted.
    * - 3
      - late singles
    * - 4
-     - out-of-order beats
+     - out-of-order beats and forward jumps
    * - 5
      - singles out of the merge
    * - 6

@@ -27,18 +27,21 @@ module fc_ingress
   localparam int unsigned Depth = 128;
   localparam int unsigned PtrW = $clog2(Depth);
   localparam int unsigned CountW = $clog2(Depth + 1);
-  localparam int unsigned SettleCycles = 32;
+  localparam int unsigned SettleCycles = 160;
+  localparam int unsigned JoinCycles = 32;
   localparam int unsigned SettleW = $clog2(SettleCycles);
   localparam int unsigned UpperW = TimeW - LowTimeW;
   localparam int unsigned RestoreW = TimeW - FifoTimeW;
   localparam int unsigned StepW = 13;
+  localparam int unsigned JumpLimit = 16;
+  localparam int unsigned JumpW = $clog2(JumpLimit);
+  localparam int unsigned LagLimitW = 36;
 
   typedef enum logic [2:0] {
     LinkOff,
     LinkSettle,
     LinkJoin,
-    LinkRun,
-    LinkFlush
+    LinkRun
   } link_state_e;
 
   // link state
@@ -47,6 +50,7 @@ module fc_ingress
   logic            [      SettleW-1:0] settle_q;
   logic                                leaf_empty;
   logic                                running;
+  logic                                run_next;
 
   // beat capture
   logic                                accept;
@@ -65,12 +69,21 @@ module fc_ingress
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                reference_q;
   logic                                reference_d;
+  logic                                reference_kept;
+  logic                                previous_valid_q;
+  logic                                previous_valid_d;
   time_t                               previous_q;
   time_t                               previous_d;
   logic            [       LowTimeW:0] low_diff;
   logic            [       UpperW-1:0] upper_next;
   time_t                               extended_time;
+  time_t                               heartbeat_step;
   logic                                heartbeat_early;
+  logic                                heartbeat_jump;
+  logic                                single_jump;
+  logic                                forward_jump;
+  logic            [          JumpW:0] jump_count_q;
+  logic            [          JumpW:0] jump_count_d;
   logic                                previous_update;
   logic                                previous_update_q;
   link_stat_t                          early_stat;
@@ -113,14 +126,16 @@ module fc_ingress
   logic            [              1:0] spare_count;
   logic            [              2:0] queue_used;
 
-  // floor
+  // floor and offered watermark
   wmark_t                              latest_q;
   wmark_t                              latest_back_q;
-  wmark_t                              candidate_q;
+  wmark_t                              lag_limit_q;
   wmark_t                              floor_q;
   wmark_t                              floor_d;
-  time_t                               lag_q;
-  logic                                lag_valid_q;
+  logic                                floor_raise;
+  wmark_t                              candidate_q;
+  wmark_t                              offer_q;
+  wmark_t                              offer_d;
   logic                                lag_lost;
 
   // outcome pulses
@@ -129,8 +144,9 @@ module fc_ingress
   logic            [         CountW:0] reserved;
   logic                                tready_d;
 
-  assign running = (state_q == LinkRun);
-  assign accept  = tvalid_i && tready_q;
+  assign running  = (state_q == LinkRun);
+  assign run_next = (state_d == LinkRun);
+  assign accept   = tvalid_i && tready_q;
 
   // link state
   always_comb begin
@@ -151,17 +167,12 @@ module fc_ingress
       LinkJoin: begin
         if (!enable_i) begin
           state_d = LinkOff;
-        end else if (settle_q == SettleW'(SettleCycles - 1)) begin
+        end else if (settle_q == SettleW'(JoinCycles - 1)) begin
           state_d = LinkRun;
         end
       end
       LinkRun: begin
         if (!enable_i) begin
-          state_d = LinkFlush;
-        end
-      end
-      LinkFlush: begin
-        if (leaf_empty) begin
           state_d = LinkOff;
         end
       end
@@ -193,8 +204,8 @@ module fc_ingress
       blocked_q <= 1'b0;
     end else begin
       beat_valid_q <= accept;
-      arrival_q <= accept && joined_o;
-      blocked_q <= tvalid_i && !tready_q && joined_o;
+      arrival_q <= accept && run_next;
+      blocked_q <= tvalid_i && !tready_q && run_next;
     end
   end
 
@@ -211,12 +222,8 @@ module fc_ingress
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       backlogged_q <= 1'b0;
-    end else if (!running) begin
-      backlogged_q <= 1'b0;
-    end else if (tvalid_i && !tready_q) begin
-      backlogged_q <= 1'b1;
-    end else if (leaf_empty && !tvalid_i) begin
-      backlogged_q <= 1'b0;
+    end else begin
+      backlogged_q <= run_next && tvalid_i && (!tready_q || backlogged_q);
     end
   end
 
@@ -228,79 +235,97 @@ module fc_ingress
   assign extended_time = {
     low_diff[LowTimeW] ? upper_next : previous_q[TimeW-1:LowTimeW], single_in.time_low
   };
-  assign heartbeat_early = time_before(heartbeat_in.module_time, previous_q);
+  assign single_jump = low_diff[LowTimeW-2:StepW] != '0;
+  assign heartbeat_step = heartbeat_in.module_time - previous_q;
+  assign heartbeat_early = previous_valid_q && heartbeat_step[TimeW-1];
+  assign heartbeat_jump = !heartbeat_step[TimeW-1] && heartbeat_step[TimeW-2:StepW] != '0;
+
+  // the reference is checked against M before the beat is handled
+  assign lag_lost = reference_q && lag_limit_q.valid && time_before(previous_q, lag_limit_q.value);
+  assign reference_kept = reference_q && !lag_lost;
 
   always_comb begin
     early_stat = '0;
     previous_d = previous_q;
+    previous_valid_d = previous_valid_q;
     reference_d = reference_q;
+    jump_count_d = jump_count_q;
     previous_update = 1'b0;
+    forward_jump = 1'b0;
     write_request = 1'b0;
     if (beat_valid_q) begin
       if (!running) begin
         early_stat.disabled = 1'b1;
-      end else if (single_in.kind == BeatReserved2 || single_in.kind == BeatReserved3) begin
-        early_stat.format = 1'b1;
-      end else if (single_in.kind == BeatHeartbeat) begin
-        if (reference_q && heartbeat_early) begin
-          early_stat.out_of_order = 1'b1;
-        end else begin
-          previous_d = heartbeat_in.module_time;
-          reference_d = 1'b1;
-          previous_update = 1'b1;
-        end
-      end else if (!reference_q) begin
-        early_stat.no_reference = 1'b1;
-      end else if (low_diff[LowTimeW-1] || low_diff[LowTimeW-2:StepW] != '0) begin
-        early_stat.out_of_order = 1'b1;
       end else begin
-        previous_d = extended_time;
-        previous_update = 1'b1;
-        if (single_in.local_index[LocalW-1]) begin
-          early_stat.bad_crystal = 1'b1;
+        reference_d = reference_kept;
+        if (single_in.kind == BeatReserved2 || single_in.kind == BeatReserved3) begin
+          early_stat.format = 1'b1;
+        end else if (single_in.kind == BeatHeartbeat) begin
+          if (heartbeat_early) begin
+            early_stat.out_of_order = 1'b1;
+          end else if (reference_kept && heartbeat_jump) begin
+            forward_jump = 1'b1;
+          end else begin
+            previous_update = 1'b1;
+            previous_d = heartbeat_in.module_time;
+          end
+        end else if (!reference_kept) begin
+          early_stat.no_reference = 1'b1;
+        end else if (low_diff[LowTimeW-1]) begin
+          early_stat.out_of_order = 1'b1;
+        end else if (single_jump) begin
+          forward_jump = 1'b1;
         end else begin
-          write_request = 1'b1;
+          previous_update = 1'b1;
+          previous_d = extended_time;
+          if (single_in.local_index[LocalW-1]) begin
+            early_stat.bad_crystal = 1'b1;
+          end else begin
+            write_request = 1'b1;
+          end
         end
       end
     end
-    if (state_q == LinkOff || state_q == LinkSettle) begin
+
+    // a run of forward jumps means the module time really moved, so the next heartbeat is taken
+    if (forward_jump) begin
+      early_stat.out_of_order = 1'b1;
+      jump_count_d = jump_count_q + 1'b1;
+      if (jump_count_q == (JumpW + 1)'(JumpLimit - 1)) begin
+        reference_d = 1'b0;
+      end
+    end
+    if (previous_update) begin
+      previous_valid_d = 1'b1;
+      reference_d = 1'b1;
+      jump_count_d = '0;
+    end
+
+    if (!running) begin
+      previous_valid_d = 1'b0;
       reference_d = 1'b0;
-    end else if (lag_lost && !previous_update && !previous_update_q) begin
-      // not within two cycles after P moves, while the registered lag is stale
-      reference_d = 1'b0;
+      jump_count_d = '0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reference_q <= 1'b0;
+      previous_valid_q <= 1'b0;
       previous_q <= '0;
+      jump_count_q <= '0;
       previous_update_q <= 1'b0;
     end else begin
       reference_q <= reference_d;
+      previous_valid_q <= previous_valid_d;
       previous_q <= previous_d;
+      jump_count_q <= jump_count_d;
       previous_update_q <= previous_update;
     end
   end
 
-  assign last_arrival_o = '{valid: reference_q && joined_o, value: previous_q};
-
-  // reference lost once the link lags M by more than 2^36
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      latest_q <= '0;
-      lag_q <= '0;
-      lag_valid_q <= 1'b0;
-    end else begin
-      latest_q <= latest_i;
-      lag_q <= latest_q.value - previous_q;
-      lag_valid_q <= latest_q.valid;
-    end
-  end
-
-  assign lag_lost = lag_valid_q && reference_q && !lag_q[TimeW-1] &&
-      (lag_q[TimeW-2:LowTimeW-1] > 1 ||
-       (lag_q[TimeW-2:LowTimeW-1] == 1 && lag_q[LowTimeW-2:0] != '0));
+  // every new P goes to M once
+  assign last_arrival_o = '{valid: previous_update_q, value: previous_q};
 
   // floor check
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -327,9 +352,7 @@ module fc_ingress
   always_comb begin
     stat_d = check_stat_q;
     if (check_valid_q) begin
-      if (!running) begin
-        stat_d.disabled = 1'b1;
-      end else if (check_late) begin
+      if (check_late) begin
         stat_d.late = 1'b1;
       end else begin
         stat_d.accepted = 1'b1;
@@ -416,7 +439,7 @@ module fc_ingress
   // show-ahead head, refilled from the spare entries first
   assign head_valid_o = head_valid_q && running;
   assign head_o = head_q;
-  assign head_pop = head_valid_q && (running ? head_ready_i : state_q == LinkFlush);
+  assign head_pop = head_valid_q && (running ? head_ready_i : 1'b1);
   assign head_load = !head_valid_q || head_pop;
   assign spare_pop = head_load && spare_valid;
   assign spare_push = read_pending_q && !(head_load && !spare_valid);
@@ -454,25 +477,27 @@ module fc_ingress
   assign leaf_empty = !check_valid_q && !write_valid_q && ram_count_q == '0 && !read_pending_q &&
       !spare_valid && !head_valid_q;
 
-  // floor, committed only while nothing is stored
+  // M less S and less 2^36, one cycle after the local copy of M
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      latest_q <= '0;
       latest_back_q <= '0;
-      candidate_q   <= '0;
+      lag_limit_q <= '0;
     end else begin
+      latest_q <= latest_i;
       latest_back_q.valid <= latest_q.valid;
       latest_back_q.value <= latest_q.value - TimeW'(skew_i);
-      if (backlogged_q) begin
-        candidate_q <= '{valid: reference_q, value: previous_q};
-      end else if (!reference_q || (latest_back_q.valid && time_before(
-              previous_q, latest_back_q.value
-          ))) begin
-        candidate_q <= latest_back_q;
-      end else begin
-        candidate_q <= '{valid: 1'b1, value: previous_q};
-      end
+      lag_limit_q.valid <= latest_q.valid;
+      lag_limit_q.value <= {
+        latest_q.value[TimeW-1:LagLimitW] - 1'b1, latest_q.value[LagLimitW-1:0]
+      };
     end
   end
+
+  // floor, raised every cycle unless backlogged
+  assign floor_raise = !backlogged_q && latest_back_q.valid && (!floor_q.valid || time_before(
+      floor_q.value, latest_back_q.value
+  ));
 
   always_comb begin
     floor_d = floor_q;
@@ -481,10 +506,8 @@ module fc_ingress
       // yet seen this link join
       LinkJoin: floor_d = latest_q;
       LinkRun: begin
-        if (leaf_empty && candidate_q.valid && (!floor_q.valid || time_before(
-                floor_q.value, candidate_q.value
-            ))) begin
-          floor_d = candidate_q;
+        if (floor_raise) begin
+          floor_d = latest_back_q;
         end
       end
       default:  floor_d = '0;
@@ -499,15 +522,75 @@ module fc_ingress
     end
   end
 
+  // the offer moves only while nothing is stored, because stored singles can be below the floor
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      candidate_q <= '0;
+    end else if (!previous_valid_q || (floor_q.valid && time_before(
+            previous_q, floor_q.value
+        ))) begin
+      candidate_q <= floor_q;
+    end else begin
+      candidate_q <= '{valid: 1'b1, value: previous_q};
+    end
+  end
+
+  always_comb begin
+    offer_d = offer_q;
+    unique case (state_q)
+      LinkJoin: offer_d = latest_q;
+      LinkRun: begin
+        if (leaf_empty && candidate_q.valid && (!offer_q.valid || time_before(
+                offer_q.value, candidate_q.value
+            ))) begin
+          offer_d = candidate_q;
+        end
+      end
+      default:  offer_d = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_q <= '0;
+    end else begin
+      offer_q <= offer_d;
+    end
+  end
+
   always_comb begin
     if (!joined_o) begin
       wmark_o = '0;
     end else if (head_valid_q) begin
       wmark_o = '{valid: 1'b1, value: head_q.raw_time};
     end else begin
-      wmark_o = floor_q;
+      wmark_o = offer_q;
     end
   end
+
+  // cover points
+  `FC_COVER(
+      cov_ingress_silent_floor,
+      running && leaf_empty && !beat_valid_q && floor_raise && previous_valid_q && time_before(
+      previous_q, latest_back_q.value))
+  `FC_COVER(cov_ingress_format, stat_q.format)
+  `FC_COVER(cov_ingress_no_reference, stat_q.no_reference)
+  `FC_COVER(cov_ingress_bad_crystal, stat_q.bad_crystal)
+  `FC_COVER(cov_ingress_late, stat_q.late)
+  `FC_COVER(cov_ingress_backward, early_stat.out_of_order && !forward_jump)
+  `FC_COVER(cov_ingress_single_jump, forward_jump && single_in.kind == BeatSingle)
+  `FC_COVER(cov_ingress_heartbeat_jump, forward_jump && single_in.kind == BeatHeartbeat)
+  `FC_COVER(cov_ingress_jump_limit, forward_jump && !reference_d)
+  `FC_COVER(cov_ingress_lag_lost, beat_valid_q && running && lag_lost)
+  `FC_COVER(cov_ingress_backlogged, backlogged_q && !tvalid_i)
+  `FC_COVER(cov_ingress_join, state_q == LinkJoin && state_d == LinkRun)
+
+  // join and offer checks
+  `FC_ASSERT(ingress_join_empty, state_q == LinkSettle && state_d == LinkJoin |-> leaf_empty)
+  `FC_ASSERT(ingress_offer_monotone, running && $past(running) && $past(offer_q.valid)
+                                     |-> !time_before(offer_q.value, $past(offer_q.value)))
+  `FC_ASSERT(ingress_accept_above_offer, stat_d.accepted && offer_q.valid |-> !time_before(
+                                         check_time_q, offer_q.value))
 
   // tready counts every beat in flight as a possible fifo entry
   assign reserved = (CountW + 1)'(ram_count_q) + (CountW + 1)'(beat_valid_q) +

@@ -23,6 +23,8 @@ module fc_merge
   `include "fc_assert.svh"
 
   localparam int unsigned HeapSize = 2 * NumLinks;
+  localparam int unsigned Levels = $clog2(NumLinks);
+  localparam int unsigned StallDelay = Levels + 3;
 
   // heap order with the root at 1, the children of n at 2n and 2n+1, and link k at NumLinks+k
   logic        [HeapSize-1:1] tree_valid;
@@ -85,7 +87,7 @@ module fc_merge
 
   assign out_wmark_o = out_wmark_q;
 
-  // latest arrival over joined links
+  // latest new P over the links, each P present for one cycle
   wmark_t [HeapSize-1:1] peak_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -93,8 +95,7 @@ module fc_merge
       peak_q <= '0;
     end else begin
       for (int link = 0; link < NumLinks; link++) begin
-        peak_q[NumLinks+link].valid <= joined_i[link] && last_arrival_i[link].valid;
-        peak_q[NumLinks+link].value <= last_arrival_i[link].value;
+        peak_q[NumLinks+link] <= last_arrival_i[link];
       end
       for (int node = 1; node < NumLinks; node++) begin
         if (!peak_q[2*node].valid || (peak_q[2*node+1].valid && time_before(
@@ -108,25 +109,25 @@ module fc_merge
     end
   end
 
-  // stall advance
-  wmark_t peak_top_q;
-  time_t  peak_back_q;
-  logic   stall_q;
-  wmark_t latest_q;
-  wmark_t latest_d;
-  time_t  latest_step;
-  logic   peak_after_latest;
-  logic   peak_after_step;
+  // stall advance, delayed to meet the P values of the same cycle at the ports
+  wmark_t                  peak_top_q;
+  time_t                   peak_back_q;
+  logic   [StallDelay-1:0] stall_q;
+  wmark_t                  latest_q;
+  wmark_t                  latest_d;
+  time_t                   latest_step;
+  logic                    peak_after_latest;
+  logic                    peak_after_step;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       peak_top_q <= '0;
       peak_back_q <= '0;
-      stall_q <= 1'b0;
+      stall_q <= '0;
     end else begin
       peak_top_q <= peak_q[1];
       peak_back_q <= peak_q[1].value - time_t'(StallAdvance);
-      stall_q <= !(|(arrival_i & joined_i)) && |(blocked_i & joined_i);
+      stall_q <= {stall_q[StallDelay-2:0], !(|arrival_i) && |blocked_i};
     end
   end
 
@@ -138,7 +139,7 @@ module fc_merge
     latest_d = latest_q;
     if (!latest_q.valid) begin
       latest_d = peak_top_q;
-    end else if (stall_q) begin
+    end else if (stall_q[StallDelay-1]) begin
       latest_d.value = (peak_top_q.valid && peak_after_step) ? peak_top_q.value : latest_step;
     end else if (peak_top_q.valid && peak_after_latest) begin
       latest_d.value = peak_top_q.value;
@@ -154,6 +155,8 @@ module fc_merge
   end
 
   assign latest_o = latest_q;
+
+  `FC_COVER(cov_merge_stall_advance, latest_q.valid && stall_q[StallDelay-1])
 
   // checks
 `ifndef SYNTHESIS

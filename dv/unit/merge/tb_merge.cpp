@@ -26,7 +26,15 @@ constexpr int kWmarkBits = 49;
 constexpr uint64_t kStallAdvance = 150;
 constexpr uint64_t kCycleTime = 150;
 constexpr int kJoinCycles = 32;
-constexpr int kLatestLag = 12;
+
+int log2_links() {
+  int levels = 0;
+  while ((1 << levels) < kLinks) levels++;
+  return levels;
+}
+
+// M follows the new P values of input cycle z in cycle z + log2(NumLinks) + 3
+const int kLatestLag = log2_links() + 3;
 
 // modulo 2^48 order
 bool before(uint64_t a, uint64_t b) { return ((a - b) & kTimeMask) >> (kTimeBits - 1); }
@@ -125,7 +133,9 @@ struct Leaf {
   int capacity = 8;
   bool reference = false;
   uint64_t previous = 0;
+  bool delivered = false;
   Wmark floor;
+  Wmark offer;
   uint64_t next_time = 0;
   uint32_t next_sequence = 0;
   std::deque<Single> fifo;
@@ -240,6 +250,42 @@ class Bench {
     }
     dut_->rst_ni = 1;
     dut_->eval();
+    restart_latest();
+  }
+
+  // the pipeline to M holds nothing valid after reset
+  void restart_latest() {
+    predicted_.assign(static_cast<size_t>(kLatestLag), Wmark{});
+    model_latest_ = Wmark{};
+    stall_before_ = false;
+  }
+
+  // M from the inputs of this cycle, with the stall of the cycle before
+  void predict_latest() {
+    Wmark peak;
+    bool any_arrival = false;
+    bool any_blocked = false;
+    for (int link = 0; link < kLinks; link++) {
+      const Wmark last = get_last_arrival(link);
+      if (last.valid && (!peak.valid || before(peak.value, last.value))) peak = last;
+      any_arrival |= get_bits(dut_->arrival_i, link, 1) != 0;
+      any_blocked |= get_bits(dut_->blocked_i, link, 1) != 0;
+    }
+    if (!model_latest_.valid) {
+      model_latest_ = peak;
+    } else {
+      if (stall_before_) model_latest_.value = (model_latest_.value + kStallAdvance) & kTimeMask;
+      if (peak.valid && before(model_latest_.value, peak.value)) model_latest_.value = peak.value;
+    }
+    stall_before_ = !any_arrival && any_blocked;
+    predicted_.push_back(model_latest_);
+  }
+
+  Wmark get_last_arrival(int link) const {
+    Wmark wmark;
+    wmark.value = get_bits(dut_->last_arrival_i, link * kWmarkBits, 48);
+    wmark.valid = get_bits(dut_->last_arrival_i, link * kWmarkBits + 48, 1) != 0;
+    return wmark;
   }
 
   // everything inside the merge is abandoned, and link 0 offers a head in the first cycle after
@@ -249,7 +295,9 @@ class Bench {
       leaf.fifo.clear();
       leaf.handed.clear();
       leaf.reference = false;
+      leaf.delivered = false;
       leaf.floor = Wmark{};
+      leaf.offer = Wmark{};
       leaf.silent = false;
       leaf.arrival = false;
       leaf.blocked = false;
@@ -272,9 +320,7 @@ class Bench {
     out_wmark_ = Wmark{};
     last_out_ = Wmark{};
     latest_ = Wmark{};
-    latest_history_.clear();
-    latest_stall_.clear();
-    stall_run_ = 0;
+    restart_latest();
     Leaf& first = leaves_[0];
     first.state = LeafState::Run;
     first.reference = true;
@@ -295,7 +341,7 @@ class Bench {
       put_bits(dut_->blocked_i, link, 1, joined && leaf.blocked);
       put_bits(dut_->arrival_i, link, 1, joined && leaf.arrival);
       Wmark last;
-      last.valid = joined && leaf.reference;
+      last.valid = joined && leaf.delivered;
       last.value = leaf.previous;
       put_wmark(dut_->last_arrival_i, link, last);
       const bool head = leaf.state == LeafState::Run && !leaf.fifo.empty();
@@ -306,7 +352,7 @@ class Bench {
         bound.valid = true;
         bound.value = leaf.fifo.front().time;
       } else if (joined) {
-        bound = leaf.floor;
+        bound = leaf.offer;
       }
       put_wmark(dut_->leaf_wmark_i, link, bound);
     }
@@ -331,6 +377,7 @@ class Bench {
     dut_->clk_i = 0;
     dut_->eval();
     check_outputs();
+    predict_latest();
     dut_->clk_i = 1;
     dut_->eval();
     now_ = (now_ + kCycleTime) & kTimeMask;
@@ -376,21 +423,12 @@ class Bench {
     if (latest_.valid && (!latest.valid || before(latest.value, latest_.value))) {
       fail("latest_monotone", "M fell from %" PRIx64 " to %" PRIx64, latest_.value, latest.value);
     }
-    if (latest_history_.size() > static_cast<size_t>(kLatestLag)) {
-      const Wmark peak = latest_history_.front();
-      if (peak.valid && (!latest.valid || before(latest.value, peak.value))) {
-        fail("latest_bound", "M %" PRIx64 " below arrival %" PRIx64, latest.value, peak.value);
-      }
-      latest_history_.pop_front();
+    const Wmark expected = predicted_.front();
+    predicted_.pop_front();
+    if (expected.valid != latest.valid || (expected.valid && expected.value != latest.value)) {
+      fail("latest", "M %d %" PRIx64 ", expected %d %" PRIx64, latest.valid, latest.value, expected.valid,
+           expected.value);
     }
-    if (stall_run_ > 12 && latest_stall_.size() >= 10) {
-      const Wmark earlier = latest_stall_.front();
-      if (earlier.valid && before(latest.value, (earlier.value + 10 * kStallAdvance) & kTimeMask)) {
-        fail("stall_advance", "M %" PRIx64 " did not advance from %" PRIx64, latest.value, earlier.value);
-      }
-    }
-    latest_stall_.push_back(latest);
-    if (latest_stall_.size() > 10) latest_stall_.pop_front();
     latest_ = latest;
 
     // handshakes at the leaves
@@ -413,25 +451,19 @@ class Bench {
     // stall condition as the merge sees it this cycle
     bool any_arrival = false;
     bool any_blocked = false;
-    Wmark peak;
     for (const Leaf& leaf : leaves_) {
       if (leaf.state == LeafState::Off) continue;
       any_arrival |= leaf.arrival;
       any_blocked |= leaf.blocked;
-      if (leaf.reference && (!peak.valid || before(peak.value, leaf.previous))) {
-        peak.valid = true;
-        peak.value = leaf.previous;
-      }
     }
-    latest_history_.push_back(peak);
     const bool stall = !any_arrival && any_blocked;
-    stall_run_ = stall ? stall_run_ + 1 : 0;
     stall_total_ += stall ? 1 : 0;
 
     for (int link = 0; link < kLinks; link++) {
       Leaf& leaf = leaves_[link];
       leaf.arrival = false;
       leaf.blocked = false;
+      leaf.delivered = false;
       const uint64_t now = module_time(leaf);
 
       // enable and disable
@@ -445,6 +477,7 @@ class Bench {
           leaf.state = LeafState::Off;
           leaf.reference = false;
           leaf.floor = Wmark{};
+          leaf.offer = Wmark{};
         }
       }
       if (leaf.state == LeafState::Off) {
@@ -453,25 +486,25 @@ class Bench {
       }
       if (leaf.state == LeafState::Join) {
         leaf.floor = latest_;
+        leaf.offer = latest_;
         leaf.reference = false;
         if (++leaf.join_count >= kJoinCycles) leaf.state = LeafState::Run;
         leaf.next_time = later(leaf.next_time, now);
         continue;
       }
 
-      // floor, committed only while nothing is stored, and without M - S while backlogged
+      // floor raised from M - S unless backlogged, offer moved only while nothing is stored
+      if (latest_.valid && !leaf.backlogged) {
+        const uint64_t back = (latest_.value - config_.skew_bound) & kTimeMask;
+        if (!leaf.floor.valid || before(leaf.floor.value, back)) leaf.floor = Wmark{true, back};
+      }
       if (leaf.fifo.empty()) {
-        Wmark candidate;
-        if (latest_.valid && !leaf.backlogged) {
-          candidate.valid = true;
-          candidate.value = (latest_.value - config_.skew_bound) & kTimeMask;
-        }
+        Wmark candidate = leaf.floor;
         if (leaf.reference && (!candidate.valid || before(candidate.value, leaf.previous))) {
-          candidate.valid = true;
-          candidate.value = leaf.previous;
+          candidate = Wmark{true, leaf.previous};
         }
-        if (candidate.valid && (!leaf.floor.valid || before(leaf.floor.value, candidate.value))) {
-          leaf.floor = candidate;
+        if (candidate.valid && (!leaf.offer.valid || before(leaf.offer.value, candidate.value))) {
+          leaf.offer = candidate;
         }
       }
 
@@ -479,7 +512,7 @@ class Bench {
       if (generate && !config_.saturate && chance(leaf.silent ? 0.001 : 0.0001)) leaf.silent = !leaf.silent;
       if (!generate) leaf.silent = false;
       if (leaf.silent) {
-        if (leaf.fifo.empty()) leaf.backlogged = false;
+        leaf.backlogged = false;
         continue;
       }
 
@@ -498,17 +531,18 @@ class Bench {
           leaf.blocked = true;
         } else {
           leaf.arrival = true;
-          if (!leaf.reference || !before(now, leaf.previous)) leaf.previous = now;
+          if (!leaf.reference || !before(now, leaf.previous)) {
+            leaf.previous = now;
+            leaf.delivered = true;
+          }
           leaf.reference = true;
           if (!generate) leaf.next_time = later(leaf.next_time, now);
         }
       }
 
-      if (leaf.blocked) {
-        leaf.backlogged = true;
-      } else if (leaf.fifo.empty() && !leaf.arrival) {
-        leaf.backlogged = false;
-      }
+      // a backlog lasts while tvalid stays high
+      const bool tvalid = leaf.blocked || leaf.arrival;
+      leaf.backlogged = tvalid && (leaf.blocked || leaf.backlogged);
     }
   }
 
@@ -524,6 +558,7 @@ class Bench {
     if (!leaf.reference) return;
     if (before(single.time, leaf.previous)) return;
     leaf.previous = single.time;
+    leaf.delivered = true;
     if (leaf.floor.valid && before(single.time, leaf.floor.value)) {
       late_total_++;
       return;
@@ -543,9 +578,9 @@ class Bench {
   Wmark out_wmark_;
   Wmark last_out_;
   Wmark latest_;
-  std::deque<Wmark> latest_history_;
-  std::deque<Wmark> latest_stall_;
-  int stall_run_ = 0;
+  std::deque<Wmark> predicted_;
+  Wmark model_latest_;
+  bool stall_before_ = false;
   uint64_t handed_total_ = 0;
   uint64_t out_total_ = 0;
   uint64_t out_measured_ = 0;

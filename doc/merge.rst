@@ -4,7 +4,7 @@ Ingress and merge
 Each link has its own ingress (``fc_ingress``), which checks every beat on arrival, extends the time
 of each single and stores accepted singles in a 128-entry FIFO. The merge (``fc_merge``) joins the
 link FIFOs into one stream in raw-time order through a binary tree of ``NumLinks - 1`` nodes
-(``fc_merge_node``) and computes M, the latest arrival time over the joined links. The beat formats,
+(``fc_merge_node``) and computes M, the latest delivered time over the links. The beat formats,
 the drop rules and the meaning of M, S and the floor are given in *Fuchu-CDU interface*, section
 Links. This page describes how they are built.
 
@@ -44,19 +44,20 @@ Ports
    * - ``last_arrival_o``
      - out
      - ``wmark_t``
-     - P, valid while joined with a time reference
+     - P, valid for one cycle after each beat that sets it
    * - ``joined_o``
      - out
      - 1
-     - the link takes part in the tree and in M
+     - the link takes part in the tree
    * - ``blocked_o``
      - out
      - 1
-     - registered, joined with ``tvalid_i`` high against a low ``tready_o`` in the previous cycle
+     - registered, the link ran with ``tvalid_i`` high against a low ``tready_o`` in the previous
+       cycle
    * - ``arrival_o``
      - out
      - 1
-     - registered, a beat was accepted on the joined link in the previous cycle
+     - registered, the link ran and accepted a beat in the previous cycle
    * - ``head_valid_o``, ``head_o``, ``head_ready_i``
      - out, out, in
      - 1, ``raw_single_t``, 1
@@ -74,37 +75,47 @@ Pipeline
 ~~~~~~~~
 
 A beat passes four register stages before it can be read from the FIFO. Every check is made before
-the FIFO, and heartbeats never reach it.
+the FIFO, and heartbeats never reach it. The stage names below are used with a beat accepted in
+cycle c, which is in the capture register in cycle c + 1.
 
 .. list-table::
    :header-rows: 1
 
    * - stage
+     - cycle
      - registers
      - work
    * - capture
+     - c + 1
      - ``beat_q``
      - the accepted beat
    * - extension
+     - c + 1
      - ``check_*_q``, P
-     - beat kind, heartbeat order against P (48-bit compare), single order, forward step under
-       2^13 and time extension (37-bit subtract), crystal range, update of P
+     - reference check against ``lag_limit_q`` (48-bit compare), beat kind, heartbeat step
+       ``h - P`` (48-bit subtract), single step and time extension (37-bit subtract), crystal range,
+       forward-jump count, update of P
    * - floor check
+     - c + 2
      - ``write_word_q``, ``stat_q``
      - late check against the floor (48-bit compare), outcome pulse
    * - FIFO write
+     - c + 3
      - RAM
      - write of the 64-bit ``fifo_word_t`` into ``fc_ram_1r1w`` (128 x 64)
    * - FIFO read
+     - 
      - RAM output
      - one-cycle read, issued while at most two entries wait past the RAM
    * - restore
+     - 
      - head and two spare entries
      - upper time bits restored from P, crystal index formed from ``LinkIndex``
 
-The time extension uses only the low 37 bits of P in its subtract. The upper bits of the extended
-time are P[47:37] or their increment, which is computed beside the subtract, so the loop through P
-holds one subtract and a mux.
+The three compares of the extension stage run side by side, and each feeds only the outcome mux. The
+time extension uses only the low 37 bits of P in its subtract. The upper bits of the extended time
+are P[47:37] or their increment, which is computed beside the subtract, so the loop through P holds
+one subtract and a mux.
 
 A single accepted in cycle t reaches the head register in cycle t + 6 when the FIFO is empty, and
 the FIFO then delivers one single per cycle. The head is a register (``head_o``), so the merge sees
@@ -121,7 +132,7 @@ Flow control
 the capture, extension and write stages, plus a beat accepted in the current cycle, number at most
 127. Beats in flight are counted whether or not they will be stored, so ``tready_o`` can fall one
 or two cycles before the RAM holds 128 entries. It is low in reset and high in the first cycle after
-reset. A link that is not running accepts every beat.
+reset. A link that does not run in the next cycle accepts every beat.
 
 Outcomes
 ~~~~~~~~
@@ -144,40 +155,52 @@ Outcomes
    * - ``late``
      - a single before the floor
    * - ``out_of_order``
-     - a single or a heartbeat before P, or a single 2^13 LSB or more after P
+     - a beat before P, or a forward jump of either kind
    * - ``flushed``
-     - a stored single discarded after the link was disabled, one per cycle
+     - a stored single discarded after the link stopped running, one per cycle
    * - ``disabled``
-     - any beat, single or heartbeat, discarded because the link is not running
+     - any beat, single or heartbeat, discarded because the link was not running when it was
+       accepted
 
-A beat gives at most one outcome. A ``flushed`` pulse can coincide with the outcome of a beat.
+A beat gives at most one outcome. A ``flushed`` pulse can coincide with the outcome of a beat. A
+single that passes the extension stage in the last running cycle is still checked and stored, and
+is then flushed.
 
 Floor and watermark
 ~~~~~~~~~~~~~~~~~~~
 
-The floor register serves both the late check and the watermark, so a single is never accepted
-below a watermark already offered. A candidate ``max(P, M - S)`` is formed in two stages (the
-subtract, then the compare), and the floor takes the candidate when it is later, but only in a cycle
-in which the link stores nothing: no single in the floor check or write stage, in the RAM, in a read
-or in the head. The floor never falls while the link runs.
+The ingress registers M from the merge (``latest_q``) and forms ``M - S`` and ``M - 2^36`` from that
+copy in the next cycle. M at the merge output follows the beats of cycle c in cycle c + L + 5, so
+both values reach the ingress L + 6 cycles after the beats they include, which is the lag of the
+interface rules. Each stage holds one subtract or one compare.
 
-A link becomes backlogged in a cycle in which it holds ``tvalid_i`` high against a low ``tready_o``,
-and stays backlogged until a cycle in which it stores nothing and ``tvalid_i`` is low. While it is
-backlogged the candidate is P alone, because its waiting singles are held back by the block and are
-not late. The backlogged flag is registered, and the candidate follows it one cycle later, which is
-safe because a link that has just been held off stores a full FIFO.
+The floor register serves the late check. While the link runs and is not backlogged, it takes
+``M - S`` whenever that is later, in every cycle and whatever the FIFO holds. While the link joins
+it follows M. The backlogged flag is a register with the port rule
+``tvalid_i && (!tready_o || backlogged)`` for a link that runs in the next cycle, so the floor of
+cycle c + 1 already knows whether the link was backlogged in cycle c.
 
-``wmark_o`` is the head time while there is a head and the floor otherwise. It is invalid while the
+The watermark the link offers is a separate register (``offer_q``), because a floor raised while
+singles are stored can be later than those singles. A candidate ``max(floor, P)`` is registered
+each cycle, and the offer takes it when it is later, but only in a cycle in which the link stores
+nothing: no single in the floor check or write stage, in the RAM, in a read or in the head. A single
+still in the extension stage is not counted, because its time is at least the P in the candidate
+and its late check uses a floor at least as late. P never falls while the link runs, so the offer
+is a lower bound on every single the link will still store.
+
+``wmark_o`` is the head time while there is a head and the offer otherwise. It is invalid while the
 link is not joined or neither value is valid. Between singles the watermark can briefly fall back
-from the last head time to the floor, which is still a lower bound, and the merge keeps its output
+from the last head time to the offer, which is still a lower bound, and the merge keeps its output
 watermark from falling.
 
 Time reference
 ~~~~~~~~~~~~~~
 
-The lag ``M - P`` is registered each cycle. The reference is cleared when the lag is positive and
-over 2^36 LSB, unless P moved in this or the previous cycle, because the registered lag is then
-stale. ``last_arrival_o`` is P, valid while the link is joined and has a reference.
+The reference is checked only when a beat is handled, against ``lag_limit_q`` (``M - 2^36``) and the
+P before the beat, so a silent link keeps its P until its next beat. Because ``last_arrival_o`` is
+valid only for the cycle after P moves, a stale P never reaches M. The forward-jump count saturates
+at 16, where the reference is cleared. A heartbeat then sets P if it is not before P, so P never
+falls while the link runs.
 
 Link enable
 ~~~~~~~~~~~
@@ -192,30 +215,29 @@ Link enable
    * - off
      - 
      - 0
-     - reference cleared, floor invalid, beats discarded
+     - P and reference cleared, floor and offer invalid, beats discarded, stored singles discarded
+       one per cycle
    * - settle
-     - 32
+     - 160
      - 0
-     - as off, so that M settles without the link
+     - as off, long enough to discard a full FIFO
    * - join
      - 32
      - 1
-     - floor follows M, watermark is the floor, beats discarded
+     - floor and offer follow M, watermark is the offer, beats discarded
    * - run
      - 
      - 1
      - normal operation, the first single needs a heartbeat
-   * - flush
-     - 
-     - 0
-     - head withheld from the merge, stored singles discarded one per cycle
 
-The settle state starts one cycle after ``enable_i`` rises, and the link runs 65 cycles after it rises. The floor
+The settle state starts one cycle after ``enable_i`` rises, and the link runs 193 cycles after it
+rises, so its beats are handled from cycle w + 193 for a write completing in cycle w. The floor
 follows M throughout the join state, while the link already takes part in the tree, because singles
 of other links can still pass a node on stale subtree information for a few cycles after the link
 joins. Each such single was accepted before M was sampled for the last time, so it is never later
-than the floor the link starts with. When ``enable_i`` falls, a running link enters the flush state in the next cycle, where
-``joined_o`` and ``head_valid_o`` are low, and a link in settle or join returns to off.
+than the floor the link starts with. When ``enable_i`` falls, a link returns to off in the next
+cycle. A full FIFO needs about 135 cycles to empty, so it is empty before the link joins again
+(``ingress_join_empty``).
 
 Merge
 -----
@@ -232,7 +254,11 @@ Every per-link port is a packed array with link k in element k.
      - dir
      - type
      - meaning
-   * - ``joined_i``, ``last_arrival_i``, ``blocked_i``, ``arrival_i``
+   * - ``joined_i``
+     - in
+     - per link
+     - the link takes part in the tree
+   * - ``last_arrival_i``, ``blocked_i``, ``arrival_i``
      - in
      - per link
      - from each ingress, for M and the stall advance
@@ -287,9 +313,10 @@ which only costs latency.
 M
 ~
 
-The maximum over the joined links' ``last_arrival_i`` is a pipelined tree of registers, one compare
-and one mux per level, followed by one stage that also forms ``peak - 150``. M is then updated in one
-cycle from three results made side by side:
+The maximum over the valid ``last_arrival_i`` values is a pipelined tree of registers, one compare
+and one mux per level, followed by one stage that also forms ``peak - 150``. Each value is valid for
+one cycle, so the tree gives the latest new P of a cycle. M is then updated in one cycle from three
+results made side by side:
 
 .. list-table::
    :header-rows: 1
@@ -298,14 +325,16 @@ cycle from three results made side by side:
      - new M
    * - M invalid
      - the peak, valid or not
-   * - stall in the previous cycle
+   * - stall
      - the peak when it is later than M + 150, otherwise M + 150
    * - otherwise
      - the peak when it is later than M, otherwise M
 
-A stall is a cycle in which no joined link had ``arrival_i`` and at least one joined link had
-``blocked_i``. M never falls and stays valid once valid. It follows a new arrival after
-``log2(NumLinks) + 3`` cycles, and each link registers M again before use.
+A stall is a cycle in which no link had ``arrival_i`` and at least one link had ``blocked_i``. The
+stall bit passes ``log2(NumLinks) + 3`` registers, so that it meets the peak of the P values set by
+beats accepted in the same cycle at the ports. M never falls and stays valid once valid. It follows
+the values on ``last_arrival_i`` after ``log2(NumLinks) + 3`` cycles, and the beats at the link
+ports after ``log2(NumLinks) + 5``.
 
 Assertions
 ----------
@@ -333,6 +362,10 @@ Assertions
      - valid is held and payload is stable until ready (the ingress head only while running)
    * - ``ingress_floor_monotone``, ``ingress_accept_above_floor``
      - the floor never falls while running, and no single is stored below it
+   * - ``ingress_offer_monotone``, ``ingress_accept_above_offer``
+     - the offer never falls while running, and no single is stored below it
+   * - ``ingress_join_empty``
+     - the link stores nothing when it joins
    * - ``ingress_wmark_at_head``
      - the watermark equals the head time while there is a head
 
@@ -345,7 +378,9 @@ initial state. The C++ harness models each link as the merge sees it: a small FI
 the floor rule with backlog, arrivals, blocking and heartbeats. Links have random skews, random gaps, coarse times that give ties across links, silent
 spells, links that never join and links that are disabled and enabled again. The output is
 back-pressured at random and held for long spells, so that every link blocks and M advances by
-stalls. Further runs start just below the 2^48 wrap and above 2^47, reset the merge in mid-traffic
+stalls. The harness follows the rules of the ingress: the floor is raised from M - S unless the link
+is backlogged, the backlog ends with a cycle without a beat, and the offer moves only while the leaf
+is empty. Further runs start just below the 2^48 wrap and above 2^47, reset the merge in mid-traffic
 with a head offered in the first cycle after the reset, and keep every link busy with the output
 always ready.
 
@@ -362,9 +397,8 @@ always ready.
    * - watermark
      - ``out_wmark_o`` never falls, and no later output single is before it
    * - M
-     - never falls, and is not below any joined arrival of twelve cycles earlier
-   * - stall advance
-     - M gains at least 1,500 LSB over ten cycles of a long stall
+     - never falls, and equals in every cycle the value computed from the inputs
+       ``log2(NumLinks) + 3`` cycles earlier by the rule above, stall advance included
    * - reset
      - no output, watermark or M is valid in reset
    * - rate

@@ -22,6 +22,31 @@ for links in 2 4 32; do
   }
 done
 
+# ingress and merge together against the interface rules
+link_sources=(rtl/fc_pkg.sv rtl/fc_ram_1r1w.sv rtl/fc_fifo.sv rtl/fc_skid.sv rtl/fc_ingress.sv
+  rtl/fc_merge_node.sv rtl/fc_merge.sv dv/unit/merge/tb_links.sv)
+for links in 4 32; do
+  dir="$out/links_n$links"
+  (cd "$root" && verilator --cc --exe --build --assert -O2 -j "${JOBS:-$(nproc)}" \
+    --x-assign unique --x-initial unique \
+    -Wno-fatal -Wno-lint -Wno-style \
+    -Irtl -GNumLinks="$links" --top-module tb_links \
+    -CFLAGS "-O2 -std=c++17 -DNUM_LINKS=$links" \
+    --Mdir "$dir" -o tb_links \
+    "${link_sources[@]}" "$here/tb_links.cpp") >"$out/build_links_n$links.log" 2>&1 || {
+    echo "build failed for the link bench with NumLinks=$links, see $out/build_links_n$links.log"
+    exit 1
+  }
+done
+
+run_links() {
+  local links="$1"
+  shift
+  if ! "$out/links_n$links/tb_links" +verilator+rand+reset+2 "$@"; then
+    status=1
+  fi
+}
+
 run() {
   local links="$1"
   shift
@@ -50,6 +75,14 @@ run 32 --seed=15 --cycles=60000 --reset-at=30000 +verilator+seed+15
 # one single per cycle with every link busy
 run 4 --seed=31 --cycles=20000 --saturate +verilator+seed+31
 run 32 --seed=32 --cycles=20000 --saturate +verilator+seed+32
+
+# every drop rule, the floor lag, backlogs, stalls and joins
+for seed in 1 2 3 4; do
+  run_links 4 --seed=$seed --cycles=200000 +verilator+seed+$seed
+done
+run_links 4 --seed=5 --cycles=100000 --giant +verilator+seed+5
+run_links 32 --seed=6 --cycles=60000 +verilator+seed+6
+run_links 32 --seed=7 --cycles=60000 --skew=128000 +verilator+seed+7
 
 if [ "$status" -ne 0 ]; then
   echo "merge unit test FAILED"

@@ -1,0 +1,421 @@
+#include <cinttypes>
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtb_links.h"
+#include "verilated.h"
+
+#ifndef NUM_LINKS
+#define NUM_LINKS 4
+#endif
+
+namespace {
+
+constexpr int kLinks = NUM_LINKS;
+constexpr uint64_t kTimeMask = (uint64_t{1} << 48) - 1;
+constexpr uint64_t kCycleTime = 150;
+constexpr uint64_t kStallAdvance = 150;
+constexpr uint64_t kStepLimit = uint64_t{1} << 13;
+constexpr uint64_t kLagLimit = uint64_t{1} << 36;
+constexpr int kJumpLimit = 16;
+constexpr int kRunCycles = 193;
+constexpr int kStatDelay = 3;
+
+// outcome bits of link_stat_t
+enum Stat : uint32_t {
+  kDisabled = 1u << 0,
+  kFlushed = 1u << 1,
+  kOutOfOrder = 1u << 2,
+  kLate = 1u << 3,
+  kBadCrystal = 1u << 4,
+  kNoReference = 1u << 5,
+  kFormat = 1u << 6,
+  kAccepted = 1u << 7,
+};
+
+int log2_links() {
+  int levels = 0;
+  while ((1 << levels) < kLinks) levels++;
+  return levels;
+}
+
+const int kLag = log2_links() + 6;
+const int kLatestDelay = log2_links() + 5;
+
+bool before(uint64_t a, uint64_t b) { return ((a - b) & kTimeMask) >> 47; }
+
+struct Time {
+  bool valid = false;
+  uint64_t value = 0;
+};
+
+Time later(const Time& a, const Time& b) {
+  if (!a.valid) return b;
+  if (!b.valid) return a;
+  return before(a.value, b.value) ? b : a;
+}
+
+template <std::size_t N>
+void put_bits(VlWide<N>& port, int lsb, int width, uint64_t value) {
+  for (int i = 0; i < width; i++) {
+    const int pos = lsb + i;
+    const uint32_t bit = uint32_t{1} << (pos % 32);
+    uint32_t& word = port[pos / 32];
+    word = ((value >> i) & 1) ? (word | bit) : (word & ~bit);
+  }
+}
+
+template <typename T>
+void put_bits(T& port, int lsb, int width, uint64_t value) {
+  for (int i = 0; i < width; i++) {
+    const T bit = T{1} << (lsb + i);
+    port = ((value >> i) & 1) ? (port | bit) : (port & ~bit);
+  }
+}
+
+template <std::size_t N>
+uint64_t get_bits(const VlWide<N>& port, int lsb, int width) {
+  uint64_t value = 0;
+  for (int i = 0; i < width; i++) {
+    const int pos = lsb + i;
+    value |= static_cast<uint64_t>((port[pos / 32] >> (pos % 32)) & 1) << i;
+  }
+  return value;
+}
+
+template <typename T>
+uint64_t get_bits(const T& port, int lsb, int width) {
+  return (static_cast<uint64_t>(port) >> lsb) & ((uint64_t{1} << width) - 1);
+}
+
+uint64_t single_beat(uint64_t time, unsigned local) {
+  return (uint64_t{local & 0x7ff} << 37) | (uint64_t{0x1ff} << 48) | (time & ((uint64_t{1} << 37) - 1));
+}
+
+uint64_t heartbeat_beat(uint64_t time) { return (uint64_t{1} << 62) | (time & kTimeMask); }
+
+// the module behind one link
+struct Module {
+  uint64_t skew = 0;
+  uint64_t last = 0;
+  bool started = false;
+  bool pending = false;
+  uint64_t beat = 0;
+  int since_heartbeat = 0;
+  double rate = 0.5;
+  bool enabled = false;
+  int toggle_wait = 0;
+};
+
+// the rules of the interface, per link
+struct Link {
+  int enabled_cycles = 0;
+  bool was_running = false;
+  bool p_valid = false;
+  bool reference = false;
+  uint64_t p = 0;
+  int jumps = 0;
+  Time floor;
+  bool backlogged = false;
+};
+
+struct Config {
+  uint32_t seed = 1;
+  uint64_t cycles = 100000;
+  uint64_t skew = 20000;
+  bool giant = false;
+};
+
+class Bench {
+ public:
+  explicit Bench(const Config& config)
+      : config_(config), random_(config.seed), context_(new VerilatedContext), dut_(new Vtb_links(context_.get())) {
+    modules_.resize(kLinks);
+    links_.resize(kLinks);
+    for (Module& module : modules_) {
+      module.skew = uniform(0, config.skew * 3 / 2);
+      module.rate = uniform_real(0.1, 2.4) / kLinks;
+      module.enabled = chance(0.8);
+    }
+    if (config.giant) modules_[0].enabled = true;
+  }
+
+  int run() {
+    dut_->clk_i = 0;
+    dut_->rst_ni = 0;
+    dut_->skew_i = static_cast<uint32_t>(config_.skew);
+    dut_->eval();
+    for (int i = 0; i < 3; i++) tick();
+    dut_->rst_ni = 1;
+    dut_->eval();
+    for (cycle_ = 0; cycle_ < config_.cycles && failures_ < 10; cycle_++) step();
+    std::printf("seed %u links %d: %" PRIu64 " cycles, %" PRIu64 " accepted, %" PRIu64 " late, %" PRIu64
+                " out of order, %" PRIu64 " no reference, %" PRIu64 " lost by lag, %" PRIu64 " stall cycles, %" PRIu64
+                " backlogged cycles, %d failures\n",
+                config_.seed, kLinks, cycle_, counts_[0], counts_[1], counts_[2], counts_[3], counts_[4], counts_[5],
+                counts_[6], failures_);
+    dut_->final();
+    return failures_ == 0 ? 0 : 1;
+  }
+
+ private:
+  uint64_t uniform(uint64_t low, uint64_t high) { return std::uniform_int_distribution<uint64_t>(low, high)(random_); }
+  double uniform_real(double low, double high) { return std::uniform_real_distribution<double>(low, high)(random_); }
+  bool chance(double probability) { return uniform_real(0.0, 1.0) < probability; }
+
+  template <typename... Args>
+  void fail(const char* check, const char* format, Args... args) {
+    failures_++;
+    std::printf("FAIL seed %u cycle %" PRIu64 " %s: ", config_.seed, cycle_, check);
+    std::printf(format, args...);
+    std::printf("\n");
+  }
+
+  void tick() {
+    dut_->clk_i = 1;
+    dut_->eval();
+    dut_->clk_i = 0;
+    dut_->eval();
+  }
+
+  uint64_t module_time(const Module& module) const {
+    return (uint64_t{0x7fff00000000} + cycle_ * kCycleTime - module.skew) & kTimeMask;
+  }
+
+  // a new beat, mostly in order, sometimes broken
+  uint64_t next_beat(Module& module) {
+    const uint64_t now = later(Time{true, module.last}, Time{true, module_time(module)}).value;
+    if (!module.started || module.since_heartbeat >= 20) {
+      module.started = true;
+      module.since_heartbeat = 0;
+      if (chance(0.01)) return heartbeat_beat(now + kStepLimit + uniform(0, uint64_t{1} << 30));
+      if (chance(0.005)) return heartbeat_beat(now - uniform(1, 4000));
+      module.last = now;
+      return heartbeat_beat(now);
+    }
+    module.since_heartbeat++;
+    const double draw = uniform_real(0.0, 1.0);
+    const uint64_t time = (now - uniform(0, 200)) & kTimeMask;
+    const uint64_t in_order = before(time, module.last) ? module.last : time;
+    if (draw < 0.005) return (uint64_t{2 + uniform(0, 1)} << 62) | in_order;
+    if (draw < 0.010) return single_beat(module.last - uniform(1, 2000), 5);
+    if (draw < 0.015) return single_beat(in_order + kStepLimit + uniform(0, 1 << 20), 6);
+    module.last = in_order;
+    return single_beat(in_order, draw < 0.02 ? 0x400 | 7 : static_cast<unsigned>(uniform(0, 1023)));
+  }
+
+  void drive() {
+    for (int link = 0; link < kLinks; link++) {
+      Module& module = modules_[link];
+
+      // enable toggles, and module time jumps
+      if (module.toggle_wait > 0) {
+        module.toggle_wait--;
+      } else if (chance(0.00005) && !(config_.giant && link == 0)) {
+        module.enabled = !module.enabled;
+        module.toggle_wait = static_cast<int>(uniform(1, 400));
+        if (!module.enabled) {
+          module.started = false;
+          module.pending = false;
+        }
+      }
+      if (chance(0.000002)) module.skew -= uniform(kStepLimit, kStepLimit + config_.skew * 2);
+      // a jump past 2^36 that the 37-bit singles see as a forward jump
+      if (config_.giant && cycle_ == config_.cycles / 2 && link == 0) {
+        module.skew -= 2 * kLagLimit + (uint64_t{1} << 30);
+      }
+
+      // hold a beat until it is taken
+      if (!module.pending && chance(module.rate)) {
+        module.beat = next_beat(module);
+        module.pending = true;
+      }
+      put_bits(dut_->tvalid_i, link, 1, module.pending ? 1 : 0);
+      put_bits(dut_->tdata_i, link * 64, 64, module.beat);
+      put_bits(dut_->enable_i, link, 1, module.enabled ? 1 : 0);
+    }
+
+    // long output holds back every link
+    if (hold_ > 0) {
+      hold_--;
+      dut_->out_ready_i = 0;
+    } else {
+      if (chance(0.001)) hold_ = static_cast<int>(uniform(50, 600));
+      dut_->out_ready_i = chance(0.9);
+    }
+  }
+
+  Time latest_at(int64_t cycle) const {
+    if (cycle < 0 || cycle >= static_cast<int64_t>(latest_.size())) return Time{};
+    return latest_[static_cast<size_t>(cycle)];
+  }
+
+  void step() {
+    drive();
+    dut_->eval();
+
+    // outcomes of three cycles earlier, and M
+    for (int link = 0; link < kLinks; link++) {
+      const uint32_t stat = static_cast<uint32_t>(get_bits(dut_->stat_o, link * 8, 8)) & ~uint32_t{kFlushed};
+      uint32_t expected = 0;
+      if (cycle_ >= static_cast<uint64_t>(kStatDelay)) expected = expected_[cycle_ - kStatDelay][link];
+      if (stat != expected) fail("outcome", "link %d stat 0x%02x, expected 0x%02x", link, stat, expected);
+    }
+    const Time latest{get_bits(dut_->latest_o, 48, 1) != 0, get_bits(dut_->latest_o, 0, 48)};
+    const Time predicted = latest_at(static_cast<int64_t>(cycle_) - kLatestDelay);
+    if (latest.valid != predicted.valid || (latest.valid && latest.value != predicted.value)) {
+      fail("latest", "M %d %" PRIx64 ", expected %d %" PRIx64, latest.valid, latest.value, predicted.valid,
+           predicted.value);
+    }
+
+    apply_rules();
+
+    // beats taken at the clock edge leave the modules
+    for (int link = 0; link < kLinks; link++) {
+      Module& module = modules_[link];
+      const bool ready = get_bits(dut_->tready_o, link, 1) != 0;
+      if (module.pending && ready) module.pending = false;
+    }
+    tick();
+  }
+
+  // the interface rules for the beats of this cycle
+  void apply_rules() {
+    const Time reference_latest = latest_at(static_cast<int64_t>(cycle_) - kLag);
+    std::vector<uint32_t> outcome(kLinks, 0);
+    std::vector<bool> runs(kLinks), tvalid(kLinks), tready(kLinks);
+    bool any_accept = false;
+    bool any_blocked = false;
+    for (int link = 0; link < kLinks; link++) {
+      Link& state = links_[link];
+      state.enabled_cycles = get_bits(dut_->enable_i, link, 1) ? state.enabled_cycles + 1 : 0;
+      runs[link] = state.enabled_cycles >= kRunCycles;
+      tvalid[link] = get_bits(dut_->tvalid_i, link, 1) != 0;
+      tready[link] = get_bits(dut_->tready_o, link, 1) != 0;
+      if (runs[link] && tvalid[link] && tready[link]) any_accept = true;
+      if (runs[link] && tvalid[link] && !tready[link]) any_blocked = true;
+    }
+    const bool stall = !any_accept && any_blocked;
+    counts_[5] += stall;
+
+    Time delivered;
+    for (int link = 0; link < kLinks; link++) {
+      Link& state = links_[link];
+      if (!runs[link]) {
+        state = Link{state.enabled_cycles};
+        if (tvalid[link] && tready[link]) outcome[link] = kDisabled;
+        continue;
+      }
+
+      // backlog and floor
+      state.backlogged = tvalid[link] && (!tready[link] || state.backlogged);
+      counts_[6] += state.backlogged;
+      if (!state.was_running) state.floor = reference_latest;
+      state.was_running = true;
+      if (!state.backlogged && reference_latest.valid) {
+        state.floor = later(state.floor, Time{true, (reference_latest.value - config_.skew) & kTimeMask});
+      }
+      if (!(tvalid[link] && tready[link])) continue;
+
+      // one beat
+      const uint64_t beat = get_bits(dut_->tdata_i, link * 64, 64);
+      const unsigned kind = static_cast<unsigned>(beat >> 62);
+      if (state.reference && reference_latest.valid &&
+          before(state.p, (reference_latest.value - kLagLimit) & kTimeMask)) {
+        state.reference = false;
+        counts_[4]++;
+      }
+      bool jump = false;
+      bool sets = false;
+      uint64_t time = 0;
+      if (kind >= 2) {
+        outcome[link] = kFormat;
+      } else if (kind == 1) {
+        time = beat & kTimeMask;
+        const uint64_t step = (time - state.p) & kTimeMask;
+        if (state.p_valid && before(time, state.p)) {
+          outcome[link] = kOutOfOrder;
+        } else if (state.reference && step >= kStepLimit) {
+          jump = true;
+        } else {
+          sets = true;
+        }
+      } else if (!state.reference) {
+        outcome[link] = kNoReference;
+      } else {
+        const uint64_t low = beat & ((uint64_t{1} << 37) - 1);
+        const uint64_t step = (low - state.p) & ((uint64_t{1} << 37) - 1);
+        if (step >> 36) {
+          outcome[link] = kOutOfOrder;
+        } else if (step >= kStepLimit) {
+          jump = true;
+        } else {
+          sets = true;
+          time = (state.p + step) & kTimeMask;
+          if ((beat >> 47) & 1) {
+            outcome[link] = kBadCrystal;
+          } else if (state.floor.valid && before(time, state.floor.value)) {
+            outcome[link] = kLate;
+          } else {
+            outcome[link] = kAccepted;
+          }
+        }
+      }
+      if (jump) {
+        outcome[link] = kOutOfOrder;
+        if (++state.jumps == kJumpLimit) state.reference = false;
+      }
+      if (sets) {
+        state.p = time;
+        state.p_valid = true;
+        state.reference = true;
+        state.jumps = 0;
+        delivered = later(delivered, Time{true, time});
+      }
+      counts_[0] += outcome[link] == kAccepted;
+      counts_[1] += outcome[link] == kLate;
+      counts_[2] += outcome[link] == kOutOfOrder;
+      counts_[3] += outcome[link] == kNoReference;
+    }
+    expected_.push_back(outcome);
+
+    // M of this cycle
+    Time latest = latest_.empty() ? Time{} : latest_.back();
+    if (latest.valid && stall) latest.value = (latest.value + kStallAdvance) & kTimeMask;
+    latest_.push_back(latest.valid ? later(latest, delivered) : delivered);
+  }
+
+  Config config_;
+  std::mt19937_64 random_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vtb_links> dut_;
+  std::vector<Module> modules_;
+  std::vector<Link> links_;
+  std::vector<Time> latest_;
+  std::vector<std::vector<uint32_t>> expected_;
+  uint64_t cycle_ = 0;
+  uint64_t counts_[7] = {};
+  int hold_ = 0;
+  int failures_ = 0;
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  Config config;
+  for (int i = 1; i < argc; i++) {
+    const std::string arg = argv[i];
+    if (arg.rfind("--seed=", 0) == 0) config.seed = static_cast<uint32_t>(std::stoul(arg.substr(7)));
+    if (arg.rfind("--cycles=", 0) == 0) config.cycles = std::stoull(arg.substr(9));
+    if (arg.rfind("--skew=", 0) == 0) config.skew = std::stoull(arg.substr(7));
+    if (arg == "--giant") config.giant = true;
+  }
+  Bench bench(config);
+  return bench.run();
+}

@@ -372,17 +372,19 @@ Assertions
 Unit testbench
 --------------
 
-``dv/unit/merge/run.sh`` builds the merge with ``NumLinks`` of 2, 4 and 32 into ``build/merge/``, or
-into the folder given as its argument, and runs it on fixed seeds with assertions on and a random
-initial state. The C++ harness models each link as the merge sees it: a small FIFO of varying depth,
-the floor rule with backlog, arrivals, blocking and heartbeats. Links have random skews, random gaps, coarse times that give ties across links, silent
-spells, links that never join and links that are disabled and enabled again. The output is
-back-pressured at random and held for long spells, so that every link blocks and M advances by
-stalls. The harness follows the rules of the ingress: the floor is raised from M - S unless the link
-is backlogged, the backlog ends with a cycle without a beat, and the offer moves only while the leaf
-is empty. Further runs start just below the 2^48 wrap and above 2^47, reset the merge in mid-traffic
-with a head offered in the first cycle after the reset, and keep every link busy with the output
-always ready.
+``dv/unit/merge/run.sh`` builds two benches into ``build/merge/``, or into the folder given as its
+argument, and runs them on fixed seeds with assertions on and a random initial state. It exits with
+a non-zero status on any failure.
+
+The merge bench drives ``fc_merge`` alone, with ``NumLinks`` of 2, 4 and 32. Its C++ harness models
+each link as the merge sees it: a small FIFO of varying depth, the floor raised from M - S unless the
+link is backlogged, a backlog that ends with a cycle without a beat, an offer that moves only while
+the leaf is empty, arrivals, blocking and heartbeats. Links have random skews, random gaps, coarse
+times that give ties across links, silent spells, links that never join and links that are disabled
+and enabled again. The output is back-pressured at random and held for long spells, so that every
+link blocks and M advances by stalls. Further runs start just below the 2^48 wrap and above 2^47,
+reset the merge in mid-traffic with a head offered in the first cycle after the reset, and keep every
+link busy with the output always ready.
 
 .. list-table::
    :header-rows: 1
@@ -397,11 +399,18 @@ always ready.
    * - watermark
      - ``out_wmark_o`` never falls, and no later output single is before it
    * - M
-     - never falls, and equals in every cycle the value computed from the inputs
-       ``log2(NumLinks) + 3`` cycles earlier by the rule above, stall advance included
+     - equals in every cycle the value computed by the rule above from the inputs
+       ``log2(NumLinks) + 3`` cycles earlier, stall advance included
    * - reset
      - no output, watermark or M is valid in reset
    * - rate
      - with every link busy, at least 98 singles leave per 100 cycles
 
-The script exits with a non-zero status on any failure.
+The link bench (``tb_links``) joins ``NumLinks`` ingresses to the merge, with 4 and 32 links, and
+checks every outcome pulse and M against the rules of *Fuchu-CDU interface*, section Time extension
+and drops on arrival, computed from the link ports alone. Its modules send heartbeats and singles
+with random skews up to 1.5 S, beats of a reserved kind, bad crystals, singles behind P, forward
+jumps of both kinds and, rarely, real jumps of their module time. Links are enabled and disabled at
+random, and the output is held for long spells, so that links are backlogged and stall cycles occur.
+One run moves a module time ahead by more than 2^36 LSB, so that the other links lose their
+reference by lag.

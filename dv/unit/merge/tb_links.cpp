@@ -106,7 +106,7 @@ struct Module {
   bool started = false;
   bool pending = false;
   uint64_t beat = 0;
-  int since_heartbeat = 0;
+  uint64_t last_heartbeat = 0;
   double rate = 0.5;
   bool enabled = false;
   int toggle_wait = 0;
@@ -138,7 +138,7 @@ class Bench {
     modules_.resize(kLinks);
     links_.resize(kLinks);
     for (Module& module : modules_) {
-      module.skew = uniform(0, config.skew * 3 / 2);
+      module.skew = uniform(0, config.skew * 6 / 5);
       module.rate = uniform_real(0.1, 2.4) / kLinks;
       module.enabled = chance(0.8);
     }
@@ -188,17 +188,21 @@ class Bench {
   }
 
   // a new beat, mostly in order, sometimes broken
+  // a heartbeat at least every 3000 LSB of module time, inside the 64 ns contract
+  bool heartbeat_due(const Module& module) const {
+    return !module.started || ((module_time(module) - module.last_heartbeat) & kTimeMask) >= 3000;
+  }
+
   uint64_t next_beat(Module& module) {
     const uint64_t now = later(Time{true, module.last}, Time{true, module_time(module)}).value;
-    if (!module.started || module.since_heartbeat >= 20) {
+    if (heartbeat_due(module)) {
       module.started = true;
-      module.since_heartbeat = 0;
+      module.last_heartbeat = now;
       if (chance(0.01)) return heartbeat_beat(now + kStepLimit + uniform(0, uint64_t{1} << 30));
       if (chance(0.005)) return heartbeat_beat(now - uniform(1, 4000));
       module.last = now;
       return heartbeat_beat(now);
     }
-    module.since_heartbeat++;
     const double draw = uniform_real(0.0, 1.0);
     const uint64_t time = (now - uniform(0, 200)) & kTimeMask;
     const uint64_t in_order = before(time, module.last) ? module.last : time;
@@ -231,7 +235,7 @@ class Bench {
       }
 
       // hold a beat until it is taken
-      if (!module.pending && chance(module.rate)) {
+      if (!module.pending && (heartbeat_due(module) || chance(module.rate))) {
         module.beat = next_beat(module);
         module.pending = true;
       }

@@ -218,9 +218,9 @@ Link enable
      - P and reference cleared, floor and offer invalid, beats discarded, stored singles discarded
        one per cycle
    * - settle
-     - 160
+     - 32
      - 0
-     - as off, long enough to discard a full FIFO
+     - as off, so that M settles without the link
    * - join
      - 32
      - 1
@@ -230,14 +230,16 @@ Link enable
      - 1
      - normal operation, the first single needs a heartbeat
 
-The settle state starts one cycle after ``enable_i`` rises, and the link runs 193 cycles after it
-rises, so its beats are handled from cycle w + 193 for a write completing in cycle w. The floor
-follows M throughout the join state, while the link already takes part in the tree, because singles
-of other links can still pass a node on stale subtree information for a few cycles after the link
-joins. Each such single was accepted before M was sampled for the last time, so it is never later
-than the floor the link starts with. When ``enable_i`` falls, a link returns to off in the next
-cycle. A full FIFO needs about 135 cycles to empty, so it is empty before the link joins again
-(``ingress_join_empty``).
+The settle state starts one cycle after ``enable_i`` rises, and the link runs 65 cycles after it
+rises, so its beats are handled from cycle w + 65 for a write completing in cycle w. A link that
+stops running starts a quiet count of 128 cycles (``quiet_q``), and leaves off for settle only once
+the count is done, which gives d + 194 for a write clearing the bit in cycle d. A full FIFO needs
+about 135 cycles to empty, so it is empty before the link joins again (``ingress_join_empty``). The
+floor follows M throughout the join state, while the link already takes part in the tree, because
+singles of other links can still pass a node on stale subtree information for a few cycles after
+the link joins. Each such single was accepted before M was sampled for the last time, so it is never
+later than the floor the link starts with. When ``enable_i`` falls, a link returns to off in the
+next cycle.
 
 Merge
 -----

@@ -27,9 +27,10 @@ module fc_ingress
   localparam int unsigned Depth = 128;
   localparam int unsigned PtrW = $clog2(Depth);
   localparam int unsigned CountW = $clog2(Depth + 1);
-  localparam int unsigned SettleCycles = 160;
-  localparam int unsigned JoinCycles = 32;
+  localparam int unsigned SettleCycles = 32;
   localparam int unsigned SettleW = $clog2(SettleCycles);
+  localparam int unsigned QuietCycles = 128;
+  localparam int unsigned QuietW = $clog2(QuietCycles) + 1;
   localparam int unsigned UpperW = TimeW - LowTimeW;
   localparam int unsigned RestoreW = TimeW - FifoTimeW;
   localparam int unsigned StepW = 13;
@@ -48,6 +49,8 @@ module fc_ingress
   link_state_e                         state_q;
   link_state_e                         state_d;
   logic            [      SettleW-1:0] settle_q;
+  logic            [       QuietW-1:0] quiet_q;
+  logic                                quiet;
   logic                                leaf_empty;
   logic                                running;
   logic                                run_next;
@@ -153,7 +156,7 @@ module fc_ingress
     state_d = state_q;
     unique case (state_q)
       LinkOff: begin
-        if (enable_i) begin
+        if (enable_i && quiet) begin
           state_d = LinkSettle;
         end
       end
@@ -167,7 +170,7 @@ module fc_ingress
       LinkJoin: begin
         if (!enable_i) begin
           state_d = LinkOff;
-        end else if (settle_q == SettleW'(JoinCycles - 1)) begin
+        end else if (settle_q == SettleW'(SettleCycles - 1)) begin
           state_d = LinkRun;
         end
       end
@@ -191,6 +194,19 @@ module fc_ingress
       end else begin
         settle_q <= settle_q + 1'b1;
       end
+    end
+  end
+
+  // a link stopped while running discards its fifo before it can settle again
+  assign quiet = quiet_q[QuietW-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_q <= QuietW'(QuietCycles);
+    end else if (running && !enable_i) begin
+      quiet_q <= '0;
+    end else if (!quiet) begin
+      quiet_q <= quiet_q + 1'b1;
     end
   end
 
@@ -584,6 +600,7 @@ module fc_ingress
   `FC_COVER(cov_ingress_lag_lost, beat_valid_q && running && lag_lost)
   `FC_COVER(cov_ingress_backlogged, backlogged_q && !tvalid_i)
   `FC_COVER(cov_ingress_join, state_q == LinkJoin && state_d == LinkRun)
+  `FC_COVER(cov_ingress_join_held, state_q == LinkOff && enable_i && !quiet)
 
   // join and offer checks
   `FC_ASSERT(ingress_join_empty, state_q == LinkSettle && state_d == LinkJoin |-> leaf_empty)

@@ -1,6 +1,7 @@
 #include <cinttypes>
 #include <cstdint>
 #include <cstdio>
+#include <algorithm>
 #include <deque>
 #include <memory>
 #include <random>
@@ -23,7 +24,8 @@ constexpr uint64_t kStallAdvance = 150;
 constexpr uint64_t kStepLimit = uint64_t{1} << 13;
 constexpr uint64_t kLagLimit = uint64_t{1} << 36;
 constexpr int kJumpLimit = 16;
-constexpr int kRunCycles = 193;
+constexpr int64_t kRunAfterRise = 64;
+constexpr int64_t kRunAfterStop = 193;
 constexpr int kStatDelay = 3;
 
 // outcome bits of link_stat_t
@@ -114,7 +116,9 @@ struct Module {
 
 // the rules of the interface, per link
 struct Link {
-  int enabled_cycles = 0;
+  int64_t rise = 0;
+  int64_t stop = -1000;
+  bool enabled = false;
   bool was_running = false;
   bool p_valid = false;
   bool reference = false;
@@ -220,7 +224,7 @@ class Bench {
       // enable toggles, and module time jumps
       if (module.toggle_wait > 0) {
         module.toggle_wait--;
-      } else if (chance(0.00005) && !(config_.giant && link == 0)) {
+      } else if (chance(module.enabled ? 0.00005 : 0.01) && !(config_.giant && link == 0)) {
         module.enabled = !module.enabled;
         module.toggle_wait = static_cast<int>(uniform(1, 400));
         if (!module.enabled) {
@@ -297,8 +301,12 @@ class Bench {
     bool any_blocked = false;
     for (int link = 0; link < kLinks; link++) {
       Link& state = links_[link];
-      state.enabled_cycles = get_bits(dut_->enable_i, link, 1) ? state.enabled_cycles + 1 : 0;
-      runs[link] = state.enabled_cycles >= kRunCycles;
+      const bool enable = get_bits(dut_->enable_i, link, 1) != 0;
+      const int64_t cycle = static_cast<int64_t>(cycle_);
+      if (enable && !state.enabled) state.rise = cycle;
+      if (!enable && state.was_running) state.stop = cycle;
+      state.enabled = enable;
+      runs[link] = enable && cycle >= std::max(state.rise + kRunAfterRise, state.stop + kRunAfterStop);
       tvalid[link] = get_bits(dut_->tvalid_i, link, 1) != 0;
       tready[link] = get_bits(dut_->tready_o, link, 1) != 0;
       if (runs[link] && tvalid[link] && tready[link]) any_accept = true;
@@ -311,7 +319,7 @@ class Bench {
     for (int link = 0; link < kLinks; link++) {
       Link& state = links_[link];
       if (!runs[link]) {
-        state = Link{state.enabled_cycles};
+        state = Link{state.rise, state.stop, state.enabled};
         if (tvalid[link] && tready[link]) outcome[link] = kDisabled;
         continue;
       }

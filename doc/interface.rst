@@ -240,8 +240,8 @@ Link enable
 ~~~~~~~~~~~
 
 A write that sets a link's bit of ``LINK_ENABLE`` and completes in cycle w (the APB access phase
-with ``apb_pready_o`` high) makes the link run from cycle c0, as long as the bit stays set. c0 is w
-+ 65, or d + 194 if that is later, where d is the cycle in which the last write that cleared the bit
+with ``apb_pready_o`` high) makes the link run from cycle c0, as long as the bit stays set. c0 is
+the later of w + 65 and d + 194, where d is the cycle in which the last write that cleared the bit
 while the link was running completed. The second term gives the block time to discard the FIFO of a
 link that is enabled again soon after it was disabled. Beats of the link accepted before cycle c0
 are discarded and counted in ``COUNT[25]`` only. It starts running with P invalid, no time reference

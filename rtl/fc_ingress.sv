@@ -147,9 +147,8 @@ module fc_ingress
   logic            [         CountW:0] reserved;
   logic                                tready_d;
 
-  assign running  = (state_q == LinkRun);
-  assign run_next = (state_d == LinkRun);
-  assign accept   = tvalid_i && tready_q;
+  assign running = (state_q == LinkRun);
+  assign accept  = tvalid_i && tready_q;
 
   // link state
   always_comb begin
@@ -211,6 +210,9 @@ module fc_ingress
   end
 
   assign joined_o = (state_q == LinkJoin) || running;
+
+  // the link runs in the cycle of a beat accepted now
+  assign run_next = (state_d == LinkRun);
 
   // beat capture
   always_ff @(posedge clk_i or negedge rst_ni) begin

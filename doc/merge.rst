@@ -371,6 +371,37 @@ Assertions
    * - ``ingress_wmark_at_head``
      - the watermark equals the head time while there is a head
 
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - covers
+   * - ``cov_ingress_silent_floor``
+     - the floor of a silent link rises from M - S past its P
+   * - ``cov_ingress_format``, ``cov_ingress_no_reference``, ``cov_ingress_bad_crystal``,
+       ``cov_ingress_late``
+     - a beat dropped for that reason
+   * - ``cov_ingress_backward``
+     - a beat before P
+   * - ``cov_ingress_single_jump``, ``cov_ingress_heartbeat_jump``
+     - a forward jump of a single or of a heartbeat
+   * - ``cov_ingress_jump_limit``
+     - the 16th forward jump clears the reference
+   * - ``cov_ingress_lag_lost``
+     - a beat finds its link more than 2^36 LSB behind M
+   * - ``cov_ingress_backlogged``
+     - a backlog ends with ``tvalid_i`` low
+   * - ``cov_ingress_join``, ``cov_ingress_join_held``
+     - a link starts running, and an enabled link waits for its quiet count
+   * - ``cov_merge_stall_advance``
+     - M advances by a stall
+
+The link bench hits every cover point (measured with ``--coverage-user`` and its ``--coverage=``
+option on seeds 1, 2, 3 and the run past 2^36).
+
 Unit testbench
 --------------
 

@@ -133,6 +133,7 @@ struct Config {
   uint64_t cycles = 100000;
   uint64_t skew = 20000;
   bool giant = false;
+  std::string coverage;
 };
 
 class Bench {
@@ -164,6 +165,9 @@ class Bench {
                 config_.seed, kLinks, cycle_, counts_[0], counts_[1], counts_[2], counts_[3], counts_[4], counts_[5],
                 counts_[6], failures_);
     dut_->final();
+#if VM_COVERAGE
+    if (!config_.coverage.empty()) context_->coveragep()->write(config_.coverage.c_str());
+#endif
     return failures_ == 0 ? 0 : 1;
   }
 
@@ -427,6 +431,7 @@ int main(int argc, char** argv) {
     if (arg.rfind("--cycles=", 0) == 0) config.cycles = std::stoull(arg.substr(9));
     if (arg.rfind("--skew=", 0) == 0) config.skew = std::stoull(arg.substr(7));
     if (arg == "--giant") config.giant = true;
+    if (arg.rfind("--coverage=", 0) == 0) config.coverage = arg.substr(11);
   }
   Bench bench(config);
   return bench.run();

@@ -201,10 +201,12 @@ enabled links pass the last single by S plus 1 us before it disables them.
 Configuration registers
 -----------------------
 
-Registers are 32 bits wide at word addresses. Accesses complete without wait states, except a read of
-``TABLE_DATA_LO``, which waits up to four cycles. An access to an unmapped address, a write to a
-read-only register and every refused access below complete with ``apb_pslverr_o`` high and have no
-effect. Reserved bits read as zero.
+Registers are 32 bits wide at word addresses. Accesses complete without wait states, with two
+exceptions. A read of ``TABLE_DATA_LO`` holds ``apb_pready_o`` low for three cycles of its access
+phase, or four when a switch is done in its setup cycle. A write of ``SWITCH_CANCEL`` holds it low
+for exactly two cycles, whether it is accepted or refused. An access to an unmapped address, a write
+to a read-only register and every refused access below complete with ``apb_pslverr_o`` high and have
+no effect. Reserved bits read as zero. A write-only register reads as zero.
 
 .. list-table:: Global registers
    :header-rows: 1
@@ -217,8 +219,8 @@ effect. Reserved bits read as zero.
    * - 0x000
      - ``ID``
      - RO
-     - 0x4643_0001
-     - block identifier and version
+     - 0x4643_0100
+     - 31:16 block identifier 0x4643 (ASCII "FC"), 15:8 major version 1, 7:0 minor version 0
    * - 0x004
      - ``BUILD``
      - RO
@@ -280,6 +282,11 @@ effect. Reserved bits read as zero.
      - RO
      - 0
      - 15:0 effective cut time bits 47:32
+   * - 0x03C
+     - ``SWITCH_CANCEL``
+     - WO
+     - 
+     - a write of any value cancels the armed switch if it has not fired, and is refused otherwise
    * - 0x040
      - ``RING_BASE_LO``
      - RW
@@ -378,18 +385,18 @@ effect. Reserved bits read as zero.
        heartbeats included, and singles discarded at disable)
 
 Writes to ``LINK_ENABLE`` take effect in the next cycle. ``RING_BASE_*`` and ``RING_SIZE`` are
-written after reset, before any link is enabled. Software writes the active bank and the active
-table bank only while no single is in the pipeline. A table access that meets a calibration read on
-the active bank is lost.
+written after reset, before any link is enabled. Software writes the active bank window only while
+no single is in the pipeline. The calibration table can be accessed in either bank during traffic,
+as described under calibration table access.
 
 Per-epoch banks
 ~~~~~~~~~~~~~~~
 
 The settings that can change during a scan are held in two banks. The active bank serves the current
 epoch and can be read at 0x2000. The shadow bank is read and written at 0x1000. Writes to the shadow
-bank are refused from arming until the switch is done. Writes to the active bank window are
-accepted only while every link is disabled and no switch is busy, and are otherwise refused. This
-lets software set up the first epoch after reset. Both banks reset to the values below. When a switch
+bank are refused from arming until the switch is done or cancelled. Writes to the active bank
+window are accepted only while every link is disabled and no switch is busy, and are otherwise
+refused. This lets software set up the first epoch after reset. Both banks reset to the values below. When a switch
 is done, the new active bank is copied into the other bank, so the shadow starts as the current
 settings.
 
@@ -469,10 +476,22 @@ and holds its high word, and a read of ``TABLE_DATA_HI`` returns the held word a
 crystal index. The index wraps within bits 14:0 and never carries into the bank select. In a
 reduced build, a data access to a crystal index beyond ``NumLinks * 1024 - 1`` is refused.
 
-The pipeline reads only the active table bank, and APB normally reaches only the inactive one, so
-the two never meet on one bank. Data accesses to the inactive bank are refused from arming until the
-switch is done, because a table-swap switch makes it active. Data accesses to the active bank
-(``TABLE_ADDR`` bit 15 set) are accepted only while every link is disabled and no switch is busy.
+Accesses to the two data registers are accepted during traffic, in either bank. They are refused
+while a switch is busy, from arming until the switch is done or cancelled, because a table-swap
+switch exchanges the banks at a moment that software cannot observe. A refused access leaves the
+index, the held words and the table unchanged.
+
+Only a write of ``TABLE_DATA_HI`` and a read of ``TABLE_DATA_LO`` use the table. The pipeline reads
+only the active bank. A table access to the active bank (``TABLE_ADDR`` bit 15 set) is never lost
+and adds no wait state to the APB access. The calibration stage lets it use the table in a cycle in
+which no single starts its calibration, so every such access takes one cycle from the singles
+stream.
+
+A write takes effect in the table two cycles after the cycle in which its ``TABLE_DATA_HI`` access
+completes. Every single accepted on its link after that completion cycle is calibrated with the new
+entry. A single accepted earlier can be calibrated with either entry, but among the singles of one
+crystal, taken in raw-time order, none calibrated with the old entry follows one calibrated with the
+new entry. A read returns the entry as left by every write that completed before the read started.
 
 .. list-table:: Calibration entry
    :header-rows: 1
@@ -517,8 +536,35 @@ switch is done when list mode has taken the token and written its markers (after
 responses), and the histogrammer has taken the token behind every earlier increment and, for a new
 frame, drained the old frame. ``STATUS`` bit 3 then falls, the switch-done interrupt is raised, and
 the new bank is copied into the shadow bank in that same cycle, so a shadow write accepted later
-lands on the copy. Arming again before that is refused. Reset is the only way to cancel a switch
-that has not fired, which is never needed while modules keep the heartbeat contract.
+lands on the copy. Arming again before that is refused.
+
+A switch that has not fired can be cancelled by a write of ``SWITCH_CANCEL``. The write holds
+``apb_pready_o`` low for two cycles while the calibration stage decides between the cancel and the
+firing. The decision is made in the second of these cycles, and a switch that fires in that cycle or
+earlier is not cancelled. The outcomes are as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state at the decision
+     - response
+     - effect
+   * - armed, not fired
+     - OKAY
+     - The switch is disarmed. No token, marker or interrupt is produced. The active epoch and table
+       bank, both banks, ``CUT_TIME_*`` and ``STATUS`` bit 4 keep their values. ``STATUS`` bits
+       2 and 3 read zero from the next access on. The shadow bank and the inactive table bank are writable again,
+       and the next ``SWITCH_ARM`` write is accepted.
+   * - fired in the decision cycle or earlier, not done
+     - SLVERR
+     - none. The switch completes normally. ``STATUS`` bit 2 reads zero and bit 3 reads one until
+       the switch is done.
+   * - nothing armed (idle, or the last switch already done)
+     - SLVERR
+     - none
+
+A cancelled switch leaves ``SWITCH_TIME_*`` and ``SWITCH_NUMBER`` as written, so the same switch can
+be armed again.
 
 Interrupts
 ~~~~~~~~~~
@@ -535,7 +581,7 @@ level) sets it again after a clear while its condition still holds.
      - set when
    * - 0
      - switch done
-     - a switch is done
+     - a switch is done (a cancelled switch sets no bit)
    * - 1
      - frame done
      - the histogrammer has written every increment of a closed frame

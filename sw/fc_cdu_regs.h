@@ -3,7 +3,13 @@
 
 /* global registers */
 #define FC_CDU_ID                          0x000u
-#define FC_CDU_ID_VALUE                    0x46430001u
+#define FC_CDU_ID_VALUE                    0x46430100u
+#define FC_CDU_ID_BLOCK_SHIFT              16
+#define FC_CDU_ID_BLOCK_MASK               0xffff0000u
+#define FC_CDU_ID_MAJOR_SHIFT              8
+#define FC_CDU_ID_MAJOR_MASK               0x0000ff00u
+#define FC_CDU_ID_MINOR_SHIFT              0
+#define FC_CDU_ID_MINOR_MASK               0x000000ffu
 
 #define FC_CDU_BUILD                       0x004u
 #define FC_CDU_BUILD_NUM_LINKS_SHIFT       0
@@ -62,6 +68,8 @@
 #define FC_CDU_CUT_TIME_LO                 0x030u
 #define FC_CDU_CUT_TIME_HI                 0x034u
 #define FC_CDU_CUT_TIME_HI_MASK            0x0000ffffu
+
+#define FC_CDU_SWITCH_CANCEL               0x03cu
 
 #define FC_CDU_RING_BASE_LO                0x040u
 #define FC_CDU_RING_BASE_LO_MASK           0xffffffe0u

@@ -21,7 +21,7 @@ staging FIFO that feeds the reorder buffer.
    * - stage
      - work
    * - epoch
-     - switch compares, epoch tag and table bank, switch token insertion
+     - switch compares, epoch tag and table bank, switch token insertion, cancel decision
    * - 1
      - table read issued to the bank of the single
    * - 2
@@ -70,6 +70,14 @@ carries the new tag and reads the new bank. ``switch_ack_o.fired`` pulses in the
 the effective cut time, the late flag, and the new tag and bank. The switch does not fire again
 until ``arm`` has fallen.
 
+The register block asks for a cancel with a one-cycle pulse on ``switch_req_i.cancel``. The epoch
+stage decides it in that cycle. If the switch is armed and does not fire in that cycle, it is
+cancelled and ``switch_ack_o.cancelled`` pulses in the next cycle. The stage then ignores ``arm``
+until it has fallen, exactly as after a firing. A cancel that meets the firing, or that finds no
+armed switch, is dropped, and no ``cancelled`` pulse follows. Because the register block reads the
+answer a fixed two cycles after it sent the pulse, the firing and the cancel can never both take
+effect.
+
 The effective cut time is T, except for a late switch. A late switch cuts at the raw watermark of
 the epoch stage at that moment (the bound described above), which is never below the raw time of
 the last single loaded. Every single of the old epoch then has a raw time at or below the cut, and
@@ -85,10 +93,20 @@ Table access
 ------------
 
 Each table bank is a single-port RAM of ``NumLinks * 1024`` entries. In every cycle a bank serves
-either the pipeline read of stage 1 or the table port. The register block directs the table port
-only to the bank that the pipeline is not reading, and an assertion checks this. If both ever meet
-on one bank, the pipeline read is served and the table access is lost. A table read answers with
-``table_valid_o`` and ``table_data_o`` two cycles after the request.
+either the pipeline read of stage 1 or the table port. The register block announces every table
+access one cycle ahead on ``table_notice_i`` with its bank. When that bank is the active table
+bank, the epoch stage loads no single in that cycle, so stage 1 holds no single of that bank when
+the access arrives. A token may still be loaded, because it reads no table. The bank of the next
+single is the active table bank of the notice cycle, and a firing in that cycle changes it only for
+singles loaded later, so the access and the pipeline never meet on one bank. The assertion
+``table_access_kept`` checks this, and the RAM serves the table port whenever the pipeline does not
+read, so no access is lost.
+
+The cost is one cycle of the epoch stage per access to the active bank. The register block issues at
+most one access per APB transfer, and a transfer takes at least two cycles, so at most half of the
+cycles are taken even by back-to-back accesses. The stages behind the epoch stage keep running. Accesses to the inactive bank cost
+nothing. A table read answers with ``table_valid_o`` and ``table_data_o`` two cycles after the
+request.
 
 Reorder buffer
 --------------
@@ -147,8 +165,12 @@ Assertions
      - checks
    * - ``calib_in``, ``calib_out``, ``reorder_out``
      - valid is held and the payload stable until ready
-   * - ``table_one_request``
-     - no table bank sees a pipeline read and a table access in one cycle
+   * - ``table_access_kept``
+     - no table bank sees a pipeline read and a table access in one cycle, so no access is lost
+   * - ``table_notice_first``
+     - every table access was announced in the cycle before, with the same bank
+   * - ``calib_cancel_pulse``, ``calib_cancel_or_fire``
+     - ``cancelled`` lasts one cycle and never comes with ``fired``
    * - ``calib_credit_bound``, ``calib_staging_in_credit``, ``calib_staging_room``
      - credits and staging FIFO occupancy agree, so the FIFO never overflows
    * - ``calib_one_token``, ``calib_token_first``
@@ -159,3 +181,18 @@ Assertions
      - entries stay sorted and singles leave in order of calibrated time and crystal
    * - ``reorder_no_overflow``
      - nothing is written into a full buffer
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - reached when
+   * - ``cov_switch_cancel_firing``
+     - a cancel request meets the firing of its switch
+   * - ``cov_table_yield``
+     - a single waits one cycle for a table access to the active bank
+   * - ``cov_table_active_write``
+     - a table write reaches the active bank

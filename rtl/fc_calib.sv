@@ -12,6 +12,8 @@ module fc_calib
     input  bank_cfg_t   [1:0] bank_i,
     input  switch_req_t       switch_req_i,
     output switch_ack_t       switch_ack_o,
+    input  logic              table_notice_i,
+    input  logic              table_notice_bank_i,
     input  logic              table_request_i,
     input  logic              table_write_i,
     input  logic              table_bank_i,
@@ -42,9 +44,10 @@ module fc_calib
   localparam int unsigned ProductW = GainW + EnergyW;
   localparam int unsigned SumW = ProductW - GainFrac + 2;
 
-  typedef enum logic {
+  typedef enum logic [1:0] {
     SwitchIdle,
-    SwitchFired
+    SwitchFired,
+    SwitchCancelled
   } switch_state_e;
 
   // pipeline slot, raw time up to stage 3 and calibrated time after
@@ -93,6 +96,8 @@ module fc_calib
   logic                              late_condition;
   logic                              fire_condition;
   logic                              fire;
+  logic                              cancel;
+  logic                              table_yield;
   logic                              load;
   time_t                             bound;
   logic                              bound_valid;
@@ -207,8 +212,15 @@ module fc_calib
   assign fire_condition = late_condition ||
       (head_valid ? head_at_switch : (!in_valid_i && wmark_at_switch));
   assign fire = armed && fire_condition && credit_q;
-  assign head_pop = head_valid && credit_q && !(armed && fire_condition);
   assign load = fire || head_pop;
+
+  // a cancel that meets the firing loses
+  assign cancel = armed && switch_req_i.cancel && !fire;
+
+  // A table access to the bank that the next loaded single would read takes that cycle, so the
+  // head single waits one cycle. A token reads no table and may still be loaded.
+  assign table_yield = table_notice_i && table_notice_bank_i == table_q;
+  assign head_pop = head_valid && credit_q && !(armed && fire_condition) && !table_yield;
   assign cut_time = late_condition ? bound : switch_req_i.switch_time;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -224,6 +236,7 @@ module fc_calib
       token_pending_q <= 1'b0;
     end else begin
       ack_q.fired <= 1'b0;
+      ack_q.cancelled <= cancel;
       if (in_wmark_i.valid) begin
         wmark_seen_q <= 1'b1;
       end
@@ -242,7 +255,9 @@ module fc_calib
         ack_q.new_table_bank <= table_q ^ switch_req_i.flags.table_swap;
         token_cut_q <= cut_time;
         token_pending_q <= 1'b1;
-      end else if (switch_state_q == SwitchFired && !switch_req_i.arm) begin
+      end else if (cancel) begin
+        switch_state_q <= SwitchCancelled;
+      end else if (switch_state_q != SwitchIdle && !switch_req_i.arm) begin
         switch_state_q <= SwitchIdle;
       end
       if (out_valid_o && out_ready_i && out_o.kind == ItemToken) begin
@@ -321,7 +336,7 @@ module fc_calib
         .read_data_o (ram_read_data[b])
     );
 
-    `FC_ASSERT(table_one_request, !(pipe_request[b] && table_hit[b]))
+    `FC_ASSERT(table_access_kept, !(pipe_request[b] && table_hit[b]))
   end
 
   // table port answers two cycles after the request
@@ -531,5 +546,13 @@ module fc_calib
   `FC_ASSERT(calib_token_first,
              out_valid_o && out_o.kind == ItemSingle && token_pending_q |-> out_o.epoch != epoch_q)
   `FC_ASSERT(calib_ack_pulse, switch_ack_o.fired |=> !switch_ack_o.fired)
+  `FC_ASSERT(calib_cancel_pulse, switch_ack_o.cancelled |=> !switch_ack_o.cancelled)
+  `FC_ASSERT(calib_cancel_or_fire, !(switch_ack_o.fired && switch_ack_o.cancelled))
+  `FC_ASSERT(table_notice_first, table_request_i |-> $past(table_notice_i) && $past
+                                 (table_notice_bank_i) == table_bank_i)
+
+  `FC_COVER(cov_switch_cancel_firing, switch_req_i.cancel && fire)
+  `FC_COVER(cov_table_yield, table_yield && head_valid && credit_q)
+  `FC_COVER(cov_table_active_write, table_request_i && table_write_i && table_bank_i == table_q)
 
 endmodule

@@ -27,5 +27,8 @@ rtl/fc_hist.sv
 rtl/fc_axi_mux.sv
 rtl/fc_csr_banks.sv
 rtl/fc_csr_counters.sv
+rtl/fc_csr_table.sv
+rtl/fc_csr_switch.sv
+rtl/fc_csr_irq.sv
 rtl/fc_csr.sv
 rtl/fc_cdu.sv

@@ -84,97 +84,101 @@ module fc_cdu
   );
 
   // configuration buses
-  global_cfg_t                   global_cfg;
-  bank_cfg_t   [            1:0] bank_cfg;
-  switch_req_t                   switch_req;
-  switch_ack_t                   switch_ack;
-  logic        [ SwitchNumW-1:0] switch_number;
-  logic                          active_epoch;
-  logic                          active_table;
-  logic                          list_released;
-  logic                          hist_released;
-  logic                          frame_done;
+  global_cfg_t                  global_cfg;
+  bank_cfg_t   [           1:0] bank_cfg;
+  switch_req_t                  switch_req;
+  switch_ack_t                  switch_ack;
+  logic        [SwitchNumW-1:0] switch_number;
+  logic                         active_epoch;
+  logic                         active_table;
+  logic                         list_released;
+  logic                         hist_released;
+  logic                         frame_done;
 
   // table access
-  logic                          table_request;
-  logic                          table_write;
-  logic                          table_bank;
-  crystal_t                      table_addr;
-  cal_entry_t                    table_write_data;
-  logic                          table_read_valid;
-  cal_entry_t                    table_read_data;
+  logic                         table_notice;
+  logic                         table_notice_bank;
+  logic                         table_request;
+  logic                         table_write;
+  logic                         table_bank;
+  crystal_t                     table_addr;
+  cal_entry_t                   table_write_data;
+  logic                         table_read_valid;
+  cal_entry_t                   table_read_data;
 
   // links and merge leaves
-  wmark_t      [   NumLinks-1:0] last_arrival;
-  logic        [   NumLinks-1:0] link_joined;
-  logic        [   NumLinks-1:0] link_blocked;
-  logic        [   NumLinks-1:0] link_arrival;
-  logic        [   NumLinks-1:0] leaf_valid;
-  raw_single_t [   NumLinks-1:0] leaf_single;
-  logic        [   NumLinks-1:0] leaf_ready;
-  wmark_t      [   NumLinks-1:0] leaf_wmark;
-  link_stat_t  [   NumLinks-1:0] link_stat;
-  wmark_t                        latest_arrival;
+  wmark_t      [  NumLinks-1:0] last_arrival;
+  logic        [  NumLinks-1:0] link_joined;
+  logic        [  NumLinks-1:0] link_blocked;
+  logic        [  NumLinks-1:0] link_arrival;
+  logic        [  NumLinks-1:0] leaf_valid;
+  raw_single_t [  NumLinks-1:0] leaf_single;
+  logic        [  NumLinks-1:0] leaf_ready;
+  wmark_t      [  NumLinks-1:0] leaf_wmark;
+  link_stat_t  [  NumLinks-1:0] link_stat;
+  wmark_t                       latest_arrival;
 
   // merged raw stream
-  logic                          merged_valid;
-  raw_single_t                   merged_single;
-  logic                          merged_ready;
-  wmark_t                        merged_wmark;
+  logic                         merged_valid;
+  raw_single_t                  merged_single;
+  logic                         merged_ready;
+  wmark_t                       merged_wmark;
 
   // calibrated stream
-  logic                          cal_valid;
-  cal_item_t                     cal_item;
-  logic                          cal_ready;
-  wmark_t                        cal_wmark;
+  logic                         cal_valid;
+  cal_item_t                    cal_item;
+  logic                         cal_ready;
+  wmark_t                       cal_wmark;
 
   // events
-  logic                          event_valid;
-  event_t                        event_item;
-  logic                          event_ready;
+  logic                         event_valid;
+  event_t                       event_item;
+  logic                         event_ready;
 
   // addressed events
-  logic                          list_valid;
-  lor_event_t                    list_item;
-  logic                          list_ready;
-  logic                          hist_valid;
-  lor_event_t                    hist_item;
-  logic                          hist_ready;
+  logic                         list_valid;
+  lor_event_t                   list_item;
+  logic                         list_ready;
+  logic                         hist_valid;
+  lor_event_t                   hist_item;
+  logic                         hist_ready;
 
   // write channels toward the mux
-  logic                          list_aw_valid;
-  axi_addr_t                     list_aw;
-  logic                          list_aw_ready;
-  logic                          list_w_valid;
-  axi_wdata_t                    list_w;
-  logic                          list_w_ready;
-  logic                          list_b_valid;
-  axi_bresp_t                    list_b;
-  logic                          list_b_ready;
-  logic                          hist_aw_valid;
-  axi_addr_t                     hist_aw;
-  logic                          hist_aw_ready;
-  logic                          hist_w_valid;
-  axi_wdata_t                    hist_w;
-  logic                          hist_w_ready;
-  logic                          hist_b_valid;
-  axi_bresp_t                    hist_b;
-  logic                          hist_b_ready;
-  logic                          hist_ar_valid;
-  axi_addr_t                     hist_ar;
-  logic                          hist_ar_ready;
-  logic                          hist_r_valid;
-  axi_rdata_t                    hist_r;
-  logic                          hist_r_ready;
+  logic                         list_aw_valid;
+  axi_addr_t                    list_aw;
+  logic                         list_aw_ready;
+  logic                         list_w_valid;
+  axi_wdata_t                   list_w;
+  logic                         list_w_ready;
+  logic                         list_b_valid;
+  axi_bresp_t                   list_b;
+  logic                         list_b_ready;
+  logic                         hist_aw_valid;
+  axi_addr_t                    hist_aw;
+  logic                         hist_aw_ready;
+  logic                         hist_w_valid;
+  axi_wdata_t                   hist_w;
+  logic                         hist_w_ready;
+  logic                         hist_b_valid;
+  axi_bresp_t                   hist_b;
+  logic                         hist_b_ready;
+  logic                         hist_ar_valid;
+  axi_addr_t                    hist_ar;
+  logic                         hist_ar_ready;
+  logic                         hist_r_valid;
+  axi_rdata_t                   hist_r;
+  logic                         hist_r_ready;
 
   // status toward the register block
-  count_step_t [NumCounters-1:0] unit_count;
-  logic        [           31:0] hist_lost_amount;
-  logic        [    NumIrqs-1:0] unit_irq;
-  axi_error_t                    list_error;
-  axi_error_t                    hist_error;
-  logic                          ring_write_lap;
-  logic        [           31:0] ring_write_offset;
+  unit_count_t                  unit_count;
+  logic        [          31:0] hist_lost_amount;
+  logic                         ring_level_irq;
+  logic                         ring_full_irq;
+  logic                         marker_lost_irq;
+  axi_error_t                   list_error;
+  axi_error_t                   hist_error;
+  logic                         ring_write_lap;
+  logic        [          31:0] ring_write_offset;
 
   // ingress, one per link
   for (genvar link = 0; link < NumLinks; link++) begin : g_link
@@ -224,33 +228,35 @@ module fc_cdu
   fc_calib #(
       .NumLinks(NumLinks)
   ) u_calib (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .in_valid_i     (merged_valid),
-      .in_i           (merged_single),
-      .in_ready_o     (merged_ready),
-      .in_wmark_i     (merged_wmark),
-      .bank_i         (bank_cfg),
-      .switch_req_i   (switch_req),
-      .switch_ack_o   (switch_ack),
-      .table_request_i(table_request),
-      .table_write_i  (table_write),
-      .table_bank_i   (table_bank),
-      .table_addr_i   (table_addr),
-      .table_data_i   (table_write_data),
-      .table_valid_o  (table_read_valid),
-      .table_data_o   (table_read_data),
-      .active_epoch_o (active_epoch),
-      .active_table_o (active_table),
-      .out_valid_o    (cal_valid),
-      .out_o          (cal_item),
-      .out_ready_i    (cal_ready),
-      .out_wmark_o    (cal_wmark),
-      .count_window_o (unit_count[CntEnergyWindow]),
-      .count_dead_o   (unit_count[CntDead]),
-      .count_pileup_o (unit_count[CntPileup]),
-      .count_reorder_o(unit_count[CntReorderDrop]),
-      .count_merged_o (unit_count[CntMerged])
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .in_valid_i         (merged_valid),
+      .in_i               (merged_single),
+      .in_ready_o         (merged_ready),
+      .in_wmark_i         (merged_wmark),
+      .bank_i             (bank_cfg),
+      .switch_req_i       (switch_req),
+      .switch_ack_o       (switch_ack),
+      .table_notice_i     (table_notice),
+      .table_notice_bank_i(table_notice_bank),
+      .table_request_i    (table_request),
+      .table_write_i      (table_write),
+      .table_bank_i       (table_bank),
+      .table_addr_i       (table_addr),
+      .table_data_i       (table_write_data),
+      .table_valid_o      (table_read_valid),
+      .table_data_o       (table_read_data),
+      .active_epoch_o     (active_epoch),
+      .active_table_o     (active_table),
+      .out_valid_o        (cal_valid),
+      .out_o              (cal_item),
+      .out_ready_i        (cal_ready),
+      .out_wmark_o        (cal_wmark),
+      .count_window_o     (unit_count.energy_window),
+      .count_dead_o       (unit_count.dead),
+      .count_pileup_o     (unit_count.pileup),
+      .count_reorder_o    (unit_count.reorder_drop),
+      .count_merged_o     (unit_count.merged)
   );
 
   fc_coinc #(
@@ -268,10 +274,10 @@ module fc_cdu
       .out_valid_o         (event_valid),
       .out_o               (event_item),
       .out_ready_i         (event_ready),
-      .count_prompt_over_o (unit_count[CntPromptOver]),
-      .count_delayed_over_o(unit_count[CntDelayedOver]),
-      .count_history_lost_o(unit_count[CntHistoryLost]),
-      .count_fov_reject_o  (unit_count[CntFovReject])
+      .count_prompt_over_o (unit_count.prompt_over),
+      .count_delayed_over_o(unit_count.delayed_over),
+      .count_history_lost_o(unit_count.history_lost),
+      .count_fov_reject_o  (unit_count.fov_reject)
   );
 
   fc_lor u_lor (
@@ -287,10 +293,10 @@ module fc_cdu
       .hist_valid_o   (hist_valid),
       .hist_o         (hist_item),
       .hist_ready_i   (hist_ready),
-      .count_radial_o (unit_count[CntRadialReject]),
-      .count_ring_o   (unit_count[CntRingReject]),
-      .count_prompt_o (unit_count[CntPrompts]),
-      .count_delayed_o(unit_count[CntDelayeds])
+      .count_radial_o (unit_count.radial_reject),
+      .count_ring_o   (unit_count.ring_reject),
+      .count_prompt_o (unit_count.prompts),
+      .count_delayed_o(unit_count.delayeds)
   );
 
   fc_listmode u_listmode (
@@ -314,12 +320,12 @@ module fc_cdu
       .write_offset_o   (ring_write_offset),
       .released_o       (list_released),
       .error_o          (list_error),
-      .count_written_o  (unit_count[CntRecords]),
-      .count_dropped_o  (unit_count[CntRecordsDrop]),
-      .count_lost_o     (unit_count[CntRecordsLost]),
-      .irq_level_o      (unit_irq[IrqRingLevel]),
-      .irq_full_o       (unit_irq[IrqRingFull]),
-      .irq_marker_lost_o(unit_irq[IrqMarkerLost])
+      .count_written_o  (unit_count.records),
+      .count_dropped_o  (unit_count.records_drop),
+      .count_lost_o     (unit_count.records_lost),
+      .irq_level_o      (ring_level_irq),
+      .irq_full_o       (ring_full_irq),
+      .irq_marker_lost_o(marker_lost_irq)
   );
 
   if (HistEn) begin : g_hist
@@ -349,8 +355,8 @@ module fc_cdu
         .released_o   (hist_released),
         .frame_done_o (frame_done),
         .error_o      (hist_error),
-        .count_incr_o (unit_count[CntHistIncr]),
-        .count_sat_o  (unit_count[CntHistSat]),
+        .count_incr_o (unit_count.hist_incr),
+        .count_sat_o  (unit_count.hist_sat),
         .lost_amount_o(hist_lost_amount)
     );
   end else begin : g_no_hist
@@ -367,8 +373,8 @@ module fc_cdu
     assign hist_released = 1'b1;
     assign frame_done = 1'b0;
     assign hist_error = '0;
-    assign unit_count[CntHistIncr] = '0;
-    assign unit_count[CntHistSat] = '0;
+    assign unit_count.hist_incr = '0;
+    assign unit_count.hist_sat = '0;
     assign hist_lost_amount = '0;
 
     // the hist outputs of fc_lor and fc_axi_mux have no consumer in this build
@@ -472,6 +478,8 @@ module fc_cdu
       .list_released_i    (list_released),
       .hist_released_i    (hist_released),
       .frame_done_i       (frame_done),
+      .table_notice_o     (table_notice),
+      .table_notice_bank_o(table_notice_bank),
       .table_request_o    (table_request),
       .table_write_o      (table_write),
       .table_bank_o       (table_bank),
@@ -482,29 +490,15 @@ module fc_cdu
       .link_stat_i        (link_stat),
       .unit_count_i       (unit_count),
       .hist_lost_i        (hist_lost_amount),
-      .unit_irq_i         (unit_irq),
       .list_error_i       (list_error),
       .hist_error_i       (hist_error),
+      .ring_level_irq_i   (ring_level_irq),
+      .ring_full_irq_i    (ring_full_irq),
+      .marker_lost_irq_i  (marker_lost_irq),
       .ring_write_lap_i   (ring_write_lap),
       .ring_write_offset_i(ring_write_offset),
       .irq_o              (irq_o)
   );
-
-  // link reasons are counted from link_stat in the register block
-  assign unit_count[CntFormat] = '0;
-  assign unit_count[CntNoReference] = '0;
-  assign unit_count[CntBadCrystal] = '0;
-  assign unit_count[CntLate] = '0;
-  assign unit_count[CntOutOfOrder] = '0;
-  assign unit_count[CntAxiError] = '0;
-  assign unit_count[CntHistLost] = '0;
-  assign unit_count[CntLinkDisabled] = '0;
-
-  assign unit_irq[IrqSwitchDone] = 1'b0;
-  assign unit_irq[IrqFrameDone] = frame_done;
-  assign unit_irq[IrqLateArm] = 1'b0;
-  assign unit_irq[IrqAxiError] = list_error.valid || hist_error.valid;
-  assign unit_irq[IrqLinkError] = 1'b0;
 
   // no transfer is accepted while the block is in reset
 `ifndef SYNTHESIS

@@ -32,10 +32,7 @@ module fc_csr
 
     // epoch switch
     output switch_req_t                  switch_req_o,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // the table bank is taken from active_table_i
     input  switch_ack_t                  switch_ack_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic        [SwitchNumW-1:0] switch_number_o,
     input  logic                         active_epoch_i,
     input  logic                         active_table_i,
@@ -44,6 +41,8 @@ module fc_csr
     input  logic                         frame_done_i,
 
     // calibration table access
+    output logic       table_notice_o,
+    output logic       table_notice_bank_o,
     output logic       table_request_o,
     output logic       table_write_o,
     output logic       table_bank_o,
@@ -53,16 +52,18 @@ module fc_csr
     input  cal_entry_t table_data_i,
 
     // counters, errors and interrupt sources
-    input link_stat_t  [   NumLinks-1:0] link_stat_i,
-    input count_step_t [NumCounters-1:0] unit_count_i,
-    input logic        [      StatW-1:0] hist_lost_i,
-    input logic        [    NumIrqs-1:0] unit_irq_i,
-    input axi_error_t                    list_error_i,
-    input axi_error_t                    hist_error_i,
-    input logic                          ring_write_lap_i,
+    input link_stat_t  [NumLinks-1:0] link_stat_i,
+    input unit_count_t                unit_count_i,
+    input logic        [   StatW-1:0] hist_lost_i,
+    input axi_error_t                 list_error_i,
+    input axi_error_t                 hist_error_i,
+    input logic                       ring_level_irq_i,
+    input logic                       ring_full_irq_i,
+    input logic                       marker_lost_irq_i,
+    input logic                       ring_write_lap_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // the ring offset never reaches bit 31
-    input logic        [           31:0] ring_write_offset_i,
+    input logic        [        31:0] ring_write_offset_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     output logic irq_o
@@ -75,7 +76,7 @@ module fc_csr
   localparam int unsigned StrbW = ApbDataW / 8;
   localparam int unsigned BankIndexW = 8;
   localparam int unsigned TableIndexW = CrystalW;
-  localparam word_t IdValue = 32'h4643_0001;
+  localparam word_t IdValue = 32'h4643_0100;
   localparam logic [SkewW-1:0] SkewReset = SkewW'(DefaultSkew);
   localparam logic [FlushW-1:0] FlushReset = FlushW'(64);
   localparam logic [AgeW-1:0] AgeReset = AgeW'(43);
@@ -94,6 +95,7 @@ module fc_csr
     RegSwitchTimeHi,
     RegSwitchNumber,
     RegSwitchArm,
+    RegSwitchCancel,
     RegCutTimeLo,
     RegCutTimeHi,
     RegRingBaseLo,
@@ -132,6 +134,7 @@ module fc_csr
       8'h2C:   return RegSwitchArm;
       8'h30:   return RegCutTimeLo;
       8'h34:   return RegCutTimeHi;
+      8'h3C:   return RegSwitchCancel;
       8'h40:   return RegRingBaseLo;
       8'h44:   return RegRingBaseHi;
       8'h48:   return RegRingSize;
@@ -171,72 +174,65 @@ module fc_csr
   endfunction
 
   // registers
-  logic        [   NumLinks-1:0]            link_enable_q;
-  logic        [      SkewW-1:0]            skew_q;
-  logic        [     FlushW-1:0]            flush_q;
-  logic        [       AgeW-1:0]            age_q;
-  time_t                                    switch_time_q;
-  logic        [ SwitchNumW-1:0]            switch_number_q;
-  logic        [      AddrW-1:5]            ring_base_q;
-  logic        [           30:5]            ring_size_q;
-  logic                                     ring_read_lap_q;
-  logic        [           30:3]            ring_read_offset_q;
-  logic        [           30:3]            ring_level_q;
-  logic                                     table_select_q;
-  logic        [TableIndexW-1:0]            table_index_q;
-  word_t                                    table_lo_q;
-  word_t                                    table_hi_q;
-  logic        [    NumIrqs-1:0]            irq_raw_q;
-  logic        [    NumIrqs-1:0]            irq_enable_q;
-  logic                                     irq_q;
-  addr_t                                    error_addr_q;
-  logic        [     AxiIdW-1:0]            error_id_q;
-  logic        [            1:0]            error_resp_q;
-  logic                                     error_read_q;
+  logic       [   NumLinks-1:0]            link_enable_q;
+  logic       [      SkewW-1:0]            skew_q;
+  logic       [     FlushW-1:0]            flush_q;
+  logic       [       AgeW-1:0]            age_q;
+  time_t                                   switch_time_q;
+  logic       [ SwitchNumW-1:0]            switch_number_q;
+  logic       [      AddrW-1:5]            ring_base_q;
+  logic       [           30:5]            ring_size_q;
+  logic                                    ring_read_lap_q;
+  logic       [           30:3]            ring_read_offset_q;
+  logic       [           30:3]            ring_level_q;
+  logic                                    table_select_q;
+  logic       [TableIndexW-1:0]            table_index_q;
+  word_t                                   table_lo_q;
+  word_t                                   table_hi_q;
+  logic       [    NumIrqs-1:0]            irq_enable_q;
+  logic       [    NumIrqs-1:0]            irq_raw;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the valid bit of the last error is not shown
+  axi_error_t                              last_error;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // switch state
-  logic                                     armed_q;
-  logic                                     busy_q;
-  logic                                     fired_q;
-  logic                                     late_q;
-  logic                                     list_seen_q;
-  logic                                     hist_seen_q;
-  logic                                     new_epoch_q;
-  time_t                                    cut_time_q;
-  switch_req_t                              switch_req_q;
-  logic        [ SwitchNumW-1:0]            marker_number_q;
+  logic                                    armed;
+  logic                                    busy;
+  logic                                    late;
+  time_t                                   cut_time;
+  logic                                    new_epoch;
+  logic                                    switch_done;
+  logic                                    late_fire;
+  logic                                    cancel_wait;
+  logic                                    cancel_refused;
 
   // table port
-  logic                                     table_pending_q;
-  logic                                     table_request_q;
-  logic                                     table_write_q;
-  logic                                     table_bank_q;
-  crystal_t                                 table_addr_q;
-  cal_entry_t                               table_data_q;
+  logic                                    table_pending;
 
   // snapshots
-  logic        [NumCounters-1:0][StatW-1:0] count_snap;
-  logic        [   NumLinks-1:0][StatW-1:0] singles_snap;
-  logic        [   NumLinks-1:0][StatW-1:0] loss_snap;
-  logic                                     link_error;
+  logic       [NumCounters-1:0][StatW-1:0] count_snap;
+  logic       [   NumLinks-1:0][StatW-1:0] singles_snap;
+  logic       [   NumLinks-1:0][StatW-1:0] loss_snap;
+  logic                                    link_error;
 
   // bank window
-  word_t                                    bank_read_data;
-  logic                                     bank_read_mapped;
-  logic                                     bank_read_select;
-  logic                                     bank_write;
-  logic                                     bank_write_select;
-  logic                                     bank_copy;
+  word_t                                   bank_read_data;
+  logic                                    bank_read_mapped;
+  logic                                    bank_read_select;
+  logic                                    bank_write;
+  logic                                    bank_write_select;
+  logic                                    bank_copy;
 
   // address decode, taken in every selected cycle so that the access phase uses registers
-  reg_e                                     decode_reg;
-  logic        [ BankIndexW-1:0]            decode_index;
-  word_t                                    decode_data;
-  logic                                     decode_valid_q;
-  reg_e                                     reg_q;
-  logic        [ BankIndexW-1:0]            index_q;
-  logic                                     write_q;
-  word_t                                    read_data_q;
+  reg_e                                    decode_reg;
+  logic       [ BankIndexW-1:0]            decode_index;
+  word_t                                   decode_data;
+  logic                                    decode_valid_q;
+  reg_e                                    reg_q;
+  logic       [ BankIndexW-1:0]            index_q;
+  logic                                    write_q;
+  word_t                                   read_data_q;
 
   assign bank_read_select = paddr_i[13] ? active_epoch_i : !active_epoch_i;
 
@@ -287,12 +283,12 @@ module fc_csr
       RegSkew: decode_data = 32'(skew_q);
       RegFlush: decode_data = 32'(flush_q);
       RegHistAge: decode_data = 32'(age_q);
-      RegStatus: decode_data = {27'b0, late_q, busy_q, armed_q, active_table_i, active_epoch_i};
+      RegStatus: decode_data = {27'b0, late, busy, armed, active_table_i, active_epoch_i};
       RegSwitchTimeLo: decode_data = switch_time_q[31:0];
       RegSwitchTimeHi: decode_data = 32'(switch_time_q[TimeW-1:32]);
       RegSwitchNumber: decode_data = 32'(switch_number_q);
-      RegCutTimeLo: decode_data = cut_time_q[31:0];
-      RegCutTimeHi: decode_data = 32'(cut_time_q[TimeW-1:32]);
+      RegCutTimeLo: decode_data = cut_time[31:0];
+      RegCutTimeHi: decode_data = 32'(cut_time[TimeW-1:32]);
       RegRingBaseLo: decode_data = {ring_base_q[31:5], 5'b0};
       RegRingBaseHi: decode_data = 32'(ring_base_q[AddrW-1:32]);
       RegRingSize: decode_data = {1'b0, ring_size_q, 5'b0};
@@ -302,12 +298,13 @@ module fc_csr
       RegTableAddr: decode_data = {16'b0, table_select_q, table_index_q};
       RegTableDataLo: decode_data = table_lo_q;
       RegTableDataHi: decode_data = table_hi_q;
-      RegIrqStatus: decode_data = 32'(irq_raw_q & irq_enable_q);
+      RegIrqStatus: decode_data = 32'(irq_raw & irq_enable_q);
       RegIrqEnable: decode_data = 32'(irq_enable_q);
-      RegIrqRaw: decode_data = 32'(irq_raw_q);
-      RegErrorAddrLo: decode_data = error_addr_q[31:0];
-      RegErrorAddrHi: decode_data = 32'(error_addr_q[AddrW-1:32]);
-      RegErrorInfo: decode_data = {19'b0, error_read_q, 2'b0, error_resp_q, 2'b0, error_id_q};
+      RegIrqRaw: decode_data = 32'(irq_raw);
+      RegErrorAddrLo: decode_data = last_error.addr[31:0];
+      RegErrorAddrHi: decode_data = 32'(last_error.addr[AddrW-1:32]);
+      RegErrorInfo:
+      decode_data = {19'b0, last_error.read, 2'b0, last_error.resp, 2'b0, last_error.id};
       RegCounter: decode_data = counter_word;
       RegShadowBank, RegActiveBank: decode_data = bank_read_data;
       default: decode_data = '0;
@@ -340,14 +337,15 @@ module fc_csr
 
   assign links_on = link_enable_q != '0;
   assign table_in_range = 32'(table_index_q) <= TableLastIndex;
-  assign table_refused = !table_in_range || busy_q || (table_select_q && links_on);
+  assign table_refused = !table_in_range || busy;
 
   always_comb begin
     unique case (reg_q)
       RegUnmapped: refused = 1'b1;
-      RegSwitchArm, RegShadowBank: refused = write_q && busy_q;
-      RegActiveBank: refused = write_q && (busy_q || links_on);
-      RegTableDataLo: refused = table_refused && !table_pending_q;
+      RegSwitchArm, RegShadowBank: refused = write_q && busy;
+      RegSwitchCancel: refused = write_q && cancel_refused;
+      RegActiveBank: refused = write_q && (busy || links_on);
+      RegTableDataLo: refused = table_refused && !table_pending;
       RegTableDataHi: refused = table_refused;
       default: refused = write_q && read_only(reg_q);
     endcase
@@ -363,10 +361,9 @@ module fc_csr
   logic commit_read;
 
   assign table_read = reg_q == RegTableDataLo && !write_q && !refused;
-  assign table_done = table_pending_q && table_valid_i;
   assign table_wait = table_read && !table_done;
 
-  assign pready_o = decode_valid_q && !table_wait;
+  assign pready_o = decode_valid_q && !table_wait && !cancel_wait;
   assign pslverr_o = decode_valid_q && refused;
   assign prdata_o = table_read ? table_data_i[31:0] : read_data_q;
 
@@ -384,110 +381,72 @@ module fc_csr
 
   assign written = merge(read_data_q, pwdata_i, pstrb_i);
 
-  // table port, a read leaves in its setup phase, or in the access phase when a refusal in the
-  // setup phase or a reset held it back
+  // table port
   logic setup_read;
-  logic issue_read;
+  logic access_read;
   logic issue_write;
 
   assign setup_read = psel_i && !penable_i && !pwrite_i && decode_reg == RegTableDataLo &&
       !table_refused;
-  assign issue_read = !table_pending_q && (setup_read || (access && table_read));
+  assign access_read = access && table_read;
   assign issue_write = writes(commit_write, reg_q, RegTableDataHi);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      table_pending_q <= 1'b0;
-      table_request_q <= 1'b0;
-      table_write_q <= 1'b0;
-      table_bank_q <= 1'b0;
-      table_addr_q <= '0;
-      table_data_q <= '0;
-    end else begin
-      if (issue_read) begin
-        table_pending_q <= 1'b1;
-      end else if (table_done) begin
-        table_pending_q <= 1'b0;
-      end
-      table_request_q <= issue_read || issue_write;
-      table_write_q   <= issue_write;
-      if (issue_read || issue_write) begin
-        table_bank_q <= active_table_i ^ !table_select_q;
-        table_addr_q <= table_index_q;
-        table_data_q <= {written, table_lo_q};
-      end
-    end
-  end
-
-  assign table_request_o = table_request_q;
-  assign table_write_o = table_write_q;
-  assign table_bank_o = table_bank_q;
-  assign table_addr_o = table_addr_q;
-  assign table_data_o = table_data_q;
+  fc_csr_table u_table (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .setup_read_i   (setup_read),
+      .access_read_i  (access_read),
+      .write_i        (issue_write),
+      .select_active_i(table_select_q),
+      .index_i        (table_index_q),
+      .data_i         ({written, table_lo_q}),
+      .active_table_i (active_table_i),
+      .pending_o      (table_pending),
+      .done_o         (table_done),
+      .notice_o       (table_notice_o),
+      .notice_bank_o  (table_notice_bank_o),
+      .request_o      (table_request_o),
+      .write_o        (table_write_o),
+      .bank_o         (table_bank_o),
+      .addr_o         (table_addr_o),
+      .data_o         (table_data_o),
+      .valid_i        (table_valid_i)
+  );
 
   // epoch switch
-  logic arm;
-  logic fire;
-  logic list_seen;
-  logic hist_seen;
-  logic switch_done;
+  logic          arm;
+  logic          cancel_access;
+  switch_flags_t arm_flags;
 
   assign arm = writes(commit_write, reg_q, RegSwitchArm);
-  assign fire = armed_q && switch_ack_i.fired;
-  assign list_seen = list_seen_q || list_released_i;
-  assign hist_seen = hist_seen_q || hist_released_i;
-  assign switch_done = fired_q && list_seen && hist_seen;
+  assign cancel_access = access && write_q && reg_q == RegSwitchCancel;
+  assign arm_flags.table_swap = pstrb_i[0] && pwdata_i[0];
+  assign arm_flags.new_frame = pstrb_i[0] && pwdata_i[1];
+  assign arm_flags.gate = pstrb_i[0] && pwdata_i[2];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      armed_q <= 1'b0;
-      busy_q <= 1'b0;
-      fired_q <= 1'b0;
-      late_q <= 1'b0;
-      list_seen_q <= 1'b0;
-      hist_seen_q <= 1'b0;
-      new_epoch_q <= 1'b0;
-      cut_time_q <= '0;
-      switch_req_q <= '0;
-      marker_number_q <= '0;
-    end else begin
-      if (arm) begin
-        armed_q <= 1'b1;
-        busy_q <= 1'b1;
-        switch_req_q.arm <= 1'b1;
-        switch_req_q.switch_time <= switch_time_q;
-        switch_req_q.flags.table_swap <= pstrb_i[0] && pwdata_i[0];
-        switch_req_q.flags.new_frame <= pstrb_i[0] && pwdata_i[1];
-        switch_req_q.flags.gate <= pstrb_i[0] && pwdata_i[2];
-        marker_number_q <= switch_number_q;
-      end
-
-      // release pulses of the fire cycle itself count
-      if (fire) begin
-        armed_q <= 1'b0;
-        fired_q <= 1'b1;
-        switch_req_q.arm <= 1'b0;
-        late_q <= switch_ack_i.late;
-        cut_time_q <= switch_ack_i.cut_time;
-        new_epoch_q <= switch_ack_i.new_epoch;
-        list_seen_q <= list_released_i;
-        hist_seen_q <= hist_released_i;
-      end else if (fired_q) begin
-        list_seen_q <= list_seen;
-        hist_seen_q <= hist_seen;
-      end
-
-      if (switch_done) begin
-        busy_q <= 1'b0;
-        fired_q <= 1'b0;
-        list_seen_q <= 1'b0;
-        hist_seen_q <= 1'b0;
-      end
-    end
-  end
-
-  assign switch_req_o = switch_req_q;
-  assign switch_number_o = marker_number_q;
+  fc_csr_switch u_switch (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .arm_i           (arm),
+      .flags_i         (arm_flags),
+      .switch_time_i   (switch_time_q),
+      .number_i        (switch_number_q),
+      .cancel_access_i (cancel_access),
+      .cancel_wait_o   (cancel_wait),
+      .cancel_refused_o(cancel_refused),
+      .switch_req_o    (switch_req_o),
+      .switch_ack_i    (switch_ack_i),
+      .switch_number_o (switch_number_o),
+      .list_released_i (list_released_i),
+      .hist_released_i (hist_released_i),
+      .armed_o         (armed),
+      .busy_o          (busy),
+      .late_o          (late),
+      .cut_time_o      (cut_time),
+      .new_epoch_o     (new_epoch),
+      .done_o          (switch_done),
+      .late_fire_o     (late_fire)
+  );
 
   // per-epoch banks
   assign bank_write = commit_write && (reg_q == RegShadowBank || reg_q == RegActiveBank);
@@ -503,7 +462,7 @@ module fc_csr
       .write_data_i (pwdata_i),
       .write_strb_i (pstrb_i),
       .copy_i       (bank_copy),
-      .copy_from_i  (new_epoch_q),
+      .copy_from_i  (new_epoch),
       .read_bank_i  (bank_read_select),
       .read_index_i (decode_index),
       .read_data_o  (bank_read_data),
@@ -596,53 +555,34 @@ module fc_csr
     end
   end
 
-  // interrupts, a source set in the cycle of its clear stays set
-  logic [NumIrqs-1:0] irq_set;
+  // interrupts and the last axi error
   logic [NumIrqs-1:0] irq_clear;
 
   always_comb begin
-    irq_set = unit_irq_i;
-    irq_set[IrqSwitchDone] = switch_done;
-    irq_set[IrqFrameDone] = frame_done_i || unit_irq_i[IrqFrameDone];
-    irq_set[IrqLateArm] = fire && switch_ack_i.late;
-    irq_set[IrqLinkError] = link_error || unit_irq_i[IrqLinkError];
     irq_clear = '0;
     if (writes(commit_write, reg_q, RegIrqStatus)) begin
       irq_clear = pstrb_i[0] ? pwdata_i[NumIrqs-1:0] : '0;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      irq_raw_q <= '0;
-      irq_q <= 1'b0;
-    end else begin
-      irq_raw_q <= (irq_raw_q & ~irq_clear) | irq_set;
-      irq_q <= |(irq_raw_q & irq_enable_q);
-    end
-  end
-
-  assign irq_o = irq_q;
-
-  // last axi error, list mode first
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      error_addr_q <= '0;
-      error_id_q   <= '0;
-      error_resp_q <= '0;
-      error_read_q <= 1'b0;
-    end else if (list_error_i.valid) begin
-      error_addr_q <= list_error_i.addr;
-      error_id_q   <= list_error_i.id;
-      error_resp_q <= list_error_i.resp;
-      error_read_q <= list_error_i.read;
-    end else if (hist_error_i.valid) begin
-      error_addr_q <= hist_error_i.addr;
-      error_id_q   <= hist_error_i.id;
-      error_resp_q <= hist_error_i.resp;
-      error_read_q <= hist_error_i.read;
-    end
-  end
+  fc_csr_irq u_irq (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .switch_done_i(switch_done),
+      .frame_done_i (frame_done_i),
+      .late_arm_i   (late_fire),
+      .ring_level_i (ring_level_irq_i),
+      .ring_full_i  (ring_full_irq_i),
+      .marker_lost_i(marker_lost_irq_i),
+      .link_error_i (link_error),
+      .list_error_i (list_error_i),
+      .hist_error_i (hist_error_i),
+      .clear_i      (irq_clear),
+      .enable_i     (irq_enable_q),
+      .raw_o        (irq_raw),
+      .error_o      (last_error),
+      .irq_o        (irq_o)
+  );
 
   // settings out
   always_comb begin
@@ -667,19 +607,6 @@ module fc_csr
                               (pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i))
   `FC_ASSERT_KNOWN(apb_pready, pready_o)
   `FC_ASSERT_KNOWN(apb_pslverr, pslverr_o)
-
-  // switch request and acknowledge
-  `FC_ASSERT(switch_fire_armed, switch_ack_i.fired |-> switch_req_o.arm)
-  `FC_ASSERT(switch_arm_held, switch_req_o.arm && !switch_ack_i.fired |=> switch_req_o.arm)
-  `FC_ASSERT(switch_request_stable, switch_req_o.arm && !switch_ack_i.fired |=> $stable
-                                    (switch_req_o))
-  `FC_ASSERT(switch_arm_drops, switch_ack_i.fired |=> !switch_req_o.arm)
-  `FC_ASSERT(switch_release_fired, list_released_i |-> fired_q || fire)
-  `FC_ASSERT(switch_busy, armed_q || fired_q |-> busy_q)
-
-  // table port
-  `FC_ASSERT(table_one_read, table_pending_q |-> !issue_read)
-  `FC_ASSERT(table_bank_free, table_request_o && !table_write_o |-> table_pending_q)
 
 `ifndef SYNTHESIS
   pready_in_reset :

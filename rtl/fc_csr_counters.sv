@@ -7,14 +7,11 @@ module fc_csr_counters
     input logic rst_ni,
 
     // event sources
-    input link_stat_t  [   NumLinks-1:0] link_stat_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // the link reasons, AXI errors and lost increments are counted from their own inputs below
-    input count_step_t [NumCounters-1:0] unit_count_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic        [      StatW-1:0] hist_lost_i,
-    input logic                          list_error_i,
-    input logic                          hist_error_i,
+    input link_stat_t  [NumLinks-1:0] link_stat_i,
+    input unit_count_t                unit_count_i,
+    input logic        [   StatW-1:0] hist_lost_i,
+    input logic                       list_error_i,
+    input logic                       hist_error_i,
 
     // snapshot
     input  logic                              snapshot_i,
@@ -47,25 +44,14 @@ module fc_csr_counters
       CntLinkDisabled
   };
 
-  function automatic logic is_reason_counter(input int unsigned index);
-    logic found;
-    found = 1'b0;
-    for (int unsigned reason = 0; reason < LinkReasons; reason++) begin
-      if (ReasonCounter[reason] == index) begin
-        found = 1'b1;
-      end
-    end
-    return found;
-  endfunction
-
   // every input passes the same number of stages, so one snapshot cuts all counters at the same
   // input cycle and an event still in flight lands in the next snapshot
 
   // stage 1, input registers
-  link_stat_t  [   NumLinks-1:0] stat_q;
-  count_step_t [NumCounters-1:0] unit_q;
-  logic        [      StatW-1:0] lost_q;
-  logic        [            1:0] error_q;
+  link_stat_t  [NumLinks-1:0] stat_q;
+  unit_count_t                unit_q;
+  logic        [   StatW-1:0] lost_q;
+  logic        [         1:0] error_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -84,6 +70,7 @@ module fc_csr_counters
   // reasons and drops of each link
   logic [NumLinks-1:0][LinkReasons-1:0] reasons;
   logic [NumLinks-1:0]                  dropped;
+  logic [NumLinks-1:0]                  flushed;
 
   always_comb begin
     for (int unsigned link = 0; link < NumLinks; link++) begin
@@ -96,6 +83,7 @@ module fc_csr_counters
         stat_q[link].format
       };
       dropped[link] = |reasons[link][LinkReasons-2:0];
+      flushed[link] = stat_q[link].flushed;
     end
   end
 
@@ -104,7 +92,7 @@ module fc_csr_counters
   logic        [LinkReasons-1:0][Groups-1:0][GroupSumW-1:0] group_sum_q;
   logic        [   NumLinks-1:0]                            singles_step2_q;
   loss_t       [   NumLinks-1:0]                            loss_step2_q;
-  count_step_t [NumCounters-1:0]                            unit2_q;
+  unit_count_t                                              unit2_q;
   logic        [      StatW-1:0]                            lost2_q;
   logic        [            1:0]                            error2_q;
   logic                                                     link_error_q;
@@ -131,7 +119,7 @@ module fc_csr_counters
       group_sum_q <= group_sum_d;
       for (int unsigned link = 0; link < NumLinks; link++) begin
         singles_step2_q[link] <= stat_q[link].accepted;
-        loss_step2_q[link] <= LossW'(dropped[link]) + LossW'(stat_q[link].flushed);
+        loss_step2_q[link] <= LossW'(dropped[link]) + LossW'(flushed[link]);
       end
       unit2_q <= unit_q;
       lost2_q <= lost_q;
@@ -149,11 +137,24 @@ module fc_csr_counters
 
   always_comb begin
     amount_d = '0;
-    for (int unsigned index = 0; index < NumCounters; index++) begin
-      if (!is_reason_counter(index) && index != CntHistLost && index != CntAxiError) begin
-        amount_d[index] = AmountW'(unit2_q[index]);
-      end
-    end
+    amount_d[CntMerged] = AmountW'(unit2_q.merged);
+    amount_d[CntEnergyWindow] = AmountW'(unit2_q.energy_window);
+    amount_d[CntDead] = AmountW'(unit2_q.dead);
+    amount_d[CntPileup] = AmountW'(unit2_q.pileup);
+    amount_d[CntReorderDrop] = AmountW'(unit2_q.reorder_drop);
+    amount_d[CntPromptOver] = AmountW'(unit2_q.prompt_over);
+    amount_d[CntDelayedOver] = AmountW'(unit2_q.delayed_over);
+    amount_d[CntHistoryLost] = AmountW'(unit2_q.history_lost);
+    amount_d[CntFovReject] = AmountW'(unit2_q.fov_reject);
+    amount_d[CntRadialReject] = AmountW'(unit2_q.radial_reject);
+    amount_d[CntRingReject] = AmountW'(unit2_q.ring_reject);
+    amount_d[CntPrompts] = AmountW'(unit2_q.prompts);
+    amount_d[CntDelayeds] = AmountW'(unit2_q.delayeds);
+    amount_d[CntRecords] = AmountW'(unit2_q.records);
+    amount_d[CntRecordsDrop] = AmountW'(unit2_q.records_drop);
+    amount_d[CntRecordsLost] = AmountW'(unit2_q.records_lost);
+    amount_d[CntHistIncr] = AmountW'(unit2_q.hist_incr);
+    amount_d[CntHistSat] = AmountW'(unit2_q.hist_sat);
     for (int unsigned reason = 0; reason < LinkReasons; reason++) begin
       for (int unsigned group = 0; group < Groups; group++) begin
         amount_d[ReasonCounter[reason]] += AmountW'(group_sum_q[reason][group]);
@@ -225,5 +226,35 @@ module fc_csr_counters
   for (genvar link = 0; link < NumLinks; link++) begin : g_check
     `FC_ASSERT(one_beat_outcome, stat_q[link].accepted |-> !dropped[link])
   end
+
+  // every counted outcome
+  `FC_COVER(cov_count_format, amount_q[CntFormat] != '0)
+  `FC_COVER(cov_count_no_reference, amount_q[CntNoReference] != '0)
+  `FC_COVER(cov_count_bad_crystal, amount_q[CntBadCrystal] != '0)
+  `FC_COVER(cov_count_late, amount_q[CntLate] != '0)
+  `FC_COVER(cov_count_out_of_order, amount_q[CntOutOfOrder] != '0)
+  `FC_COVER(cov_count_merged, amount_q[CntMerged] != '0)
+  `FC_COVER(cov_count_energy_window, amount_q[CntEnergyWindow] != '0)
+  `FC_COVER(cov_count_dead, amount_q[CntDead] != '0)
+  `FC_COVER(cov_count_pileup, amount_q[CntPileup] != '0)
+  `FC_COVER(cov_count_reorder_drop, amount_q[CntReorderDrop] != '0)
+  `FC_COVER(cov_count_prompt_over, amount_q[CntPromptOver] != '0)
+  `FC_COVER(cov_count_delayed_over, amount_q[CntDelayedOver] != '0)
+  `FC_COVER(cov_count_history_lost, amount_q[CntHistoryLost] != '0)
+  `FC_COVER(cov_count_fov_reject, amount_q[CntFovReject] != '0)
+  `FC_COVER(cov_count_radial_reject, amount_q[CntRadialReject] != '0)
+  `FC_COVER(cov_count_ring_reject, amount_q[CntRingReject] != '0)
+  `FC_COVER(cov_count_prompts, amount_q[CntPrompts] != '0)
+  `FC_COVER(cov_count_delayeds, amount_q[CntDelayeds] != '0)
+  `FC_COVER(cov_count_records, amount_q[CntRecords] != '0)
+  `FC_COVER(cov_count_records_drop, amount_q[CntRecordsDrop] != '0)
+  `FC_COVER(cov_count_records_lost, amount_q[CntRecordsLost] != '0)
+  `FC_COVER(cov_count_hist_incr, amount_q[CntHistIncr] != '0)
+  `FC_COVER(cov_count_hist_sat, amount_q[CntHistSat] != '0)
+  `FC_COVER(cov_count_hist_lost, lost3_q != '0)
+  `FC_COVER(cov_count_axi_error, amount_q[CntAxiError] != '0)
+  `FC_COVER(cov_count_link_disabled, amount_q[CntLinkDisabled] != '0)
+  `FC_COVER(cov_count_link_singles, singles_step3_q != '0)
+  `FC_COVER(cov_count_link_flushed, flushed != '0)
 
 endmodule

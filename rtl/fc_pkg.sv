@@ -237,12 +237,14 @@ package fc_pkg;
   // switch request from the register block
   typedef struct packed {
     logic          arm;
+    logic          cancel;
     time_t         switch_time;
     switch_flags_t flags;
   } switch_req_t;
 
   typedef struct packed {
     logic  fired;
+    logic  cancelled;
     logic  late;
     time_t cut_time;
     logic  new_epoch;
@@ -333,6 +335,28 @@ package fc_pkg;
   localparam int unsigned CountStepW = 3;
 
   typedef logic [CountStepW-1:0] count_step_t;
+
+  // counter strobes of the pipeline units, the link reasons and errors arrive separately
+  typedef struct packed {
+    count_step_t merged;
+    count_step_t energy_window;
+    count_step_t dead;
+    count_step_t pileup;
+    count_step_t reorder_drop;
+    count_step_t prompt_over;
+    count_step_t delayed_over;
+    count_step_t history_lost;
+    count_step_t fov_reject;
+    count_step_t radial_reject;
+    count_step_t ring_reject;
+    count_step_t prompts;
+    count_step_t delayeds;
+    count_step_t records;
+    count_step_t records_drop;
+    count_step_t records_lost;
+    count_step_t hist_incr;
+    count_step_t hist_sat;
+  } unit_count_t;
 
   // per-link outcome of one beat
   typedef struct packed {

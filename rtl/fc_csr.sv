@@ -204,7 +204,7 @@ module fc_csr
   logic                                    new_epoch;
   logic                                    switch_done;
   logic                                    late_fire;
-  logic                                    cancel_wait;
+  logic                                    cancel_answer;
   logic                                    cancel_refused;
 
   // table port
@@ -355,6 +355,7 @@ module fc_csr
   logic table_read;
   logic table_wait;
   logic table_done;
+  logic cancel_wait;
   logic access;
   logic commit;
   logic commit_write;
@@ -363,6 +364,7 @@ module fc_csr
   assign table_read = reg_q == RegTableDataLo && !write_q && !refused;
   assign table_wait = table_read && !table_done;
 
+  assign cancel_wait = write_q && reg_q == RegSwitchCancel && !cancel_answer;
   assign pready_o = decode_valid_q && !table_wait && !cancel_wait;
   assign pslverr_o = decode_valid_q && refused;
   assign prdata_o = table_read ? table_data_i[31:0] : read_data_q;
@@ -432,7 +434,7 @@ module fc_csr
       .switch_time_i   (switch_time_q),
       .number_i        (switch_number_q),
       .cancel_access_i (cancel_access),
-      .cancel_wait_o   (cancel_wait),
+      .cancel_answer_o (cancel_answer),
       .cancel_refused_o(cancel_refused),
       .switch_req_o    (switch_req_o),
       .switch_ack_i    (switch_ack_i),

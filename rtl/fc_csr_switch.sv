@@ -10,7 +10,7 @@ module fc_csr_switch
     input  time_t                          switch_time_i,
     input  logic          [SwitchNumW-1:0] number_i,
     input  logic                           cancel_access_i,
-    output logic                           cancel_wait_o,
+    output logic                           cancel_answer_o,
     output logic                           cancel_refused_o,
 
     // request to the calibration stage
@@ -77,7 +77,7 @@ module fc_csr_switch
     end
   end
 
-  assign cancel_wait_o = cancel_access_i && !cancel_answer_q;
+  assign cancel_answer_o  = cancel_answer_q;
   assign cancel_refused_o = cancel_answer_q && !cancel;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

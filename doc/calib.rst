@@ -93,20 +93,26 @@ Table access
 ------------
 
 Each table bank is a single-port RAM of ``NumLinks * 1024`` entries. In every cycle a bank serves
-either the pipeline read of stage 1 or the table port. The register block announces every table
-access one cycle ahead on ``table_notice_i`` with its bank. When that bank is the active table
-bank, the epoch stage loads no single in that cycle, so stage 1 holds no single of that bank when
-the access arrives. A token may still be loaded, because it reads no table. The bank of the next
-single is the active table bank of the notice cycle, and a firing in that cycle changes it only for
-singles loaded later, so the access and the pipeline never meet on one bank. The assertion
-``table_access_kept`` checks this, and the RAM serves the table port whenever the pipeline does not
-read, so no access is lost.
+the pipeline read of stage 1, a table read, or the held table write, in that order of priority. A
+table read answers with ``table_valid_o`` and ``table_data_o`` two cycles after the request.
 
-The cost is one cycle of the epoch stage per access to the active bank. The register block issues at
-most one access per APB transfer, and a transfer takes at least two cycles, so at most half of the
-cycles are taken even by back-to-back accesses. The stages behind the epoch stage keep running. Accesses to the inactive bank cost
-nothing. A table read answers with ``table_valid_o`` and ``table_data_o`` two cycles after the
-request.
+The register block announces every table access one cycle ahead on ``table_notice_i``, with its
+bank and direction. When a read is announced for the active table bank, the epoch stage loads no
+single in that cycle, so stage 1 holds no single of that bank when the read arrives. A token may
+still be loaded, because it reads no table. The bank of the next single is the active table bank of
+the notice cycle, and a firing in that cycle changes it only for singles loaded later.
+
+A table write is placed in a one-entry held register and reaches its bank in the first cycle in
+which neither the pipeline nor a table read uses that bank. Until then a pipeline read or a table
+read of the same bank and entry takes the held data through a bypass, so the write is seen from the
+cycle after its request. When a write is announced while the register is still occupied by a write
+to the active bank, the epoch stage loads no single in that cycle, so the old write leaves in the
+cycle in which the new one arrives. The register block issues at most one access per APB transfer.
+
+A read of the active bank therefore costs one cycle of the epoch stage, and a write costs one only
+when the stream has left no free cycle since the previous write. Accesses to the inactive bank cost
+nothing. The assertions ``table_access_kept`` and ``table_held_free`` check that no access meets a
+pipeline read and that no write arrives at an occupied register, so no access is lost.
 
 Reorder buffer
 --------------
@@ -165,8 +171,9 @@ Assertions
      - checks
    * - ``calib_in``, ``calib_out``, ``reorder_out``
      - valid is held and the payload stable until ready
-   * - ``table_access_kept``
-     - no table bank sees a pipeline read and a table access in one cycle, so no access is lost
+   * - ``table_access_kept``, ``table_held_free``
+     - no table read meets a pipeline read on one bank, and no write arrives while the held write
+       cannot leave, so no access is lost
    * - ``table_notice_first``
      - every table access was announced in the cycle before, with the same bank
    * - ``calib_cancel_pulse``, ``calib_cancel_or_fire``
@@ -194,5 +201,9 @@ Cover points
      - a cancel request meets the firing of its switch
    * - ``cov_table_yield``
      - a single waits one cycle for a table access to the active bank
+   * - ``cov_table_held_wait``
+     - the held write waits because the pipeline reads its bank
+   * - ``cov_table_pipe_bypass``, ``cov_table_read_bypass``
+     - a pipeline read or a table read takes its entry from the held write
    * - ``cov_table_active_write``
      - a table write reaches the active bank

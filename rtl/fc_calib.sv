@@ -3,35 +3,34 @@ module fc_calib
 #(
     parameter int unsigned NumLinks = 32
 ) (
-    input  logic              clk_i,
-    input  logic              rst_ni,
-    input  logic              in_valid_i,
-    input  raw_single_t       in_i,
-    output logic              in_ready_o,
-    input  wmark_t            in_wmark_i,
-    input  bank_cfg_t   [1:0] bank_i,
-    input  switch_req_t       switch_req_i,
-    output switch_ack_t       switch_ack_o,
-    input  logic              table_notice_i,
-    input  logic              table_notice_bank_i,
-    input  logic              table_request_i,
-    input  logic              table_write_i,
-    input  logic              table_bank_i,
-    input  crystal_t          table_addr_i,
-    input  cal_entry_t        table_data_i,
-    output logic              table_valid_o,
-    output cal_entry_t        table_data_o,
-    output logic              active_epoch_o,
-    output logic              active_table_o,
-    output logic              out_valid_o,
-    output cal_item_t         out_o,
-    input  logic              out_ready_i,
-    output wmark_t            out_wmark_o,
-    output count_step_t       count_window_o,
-    output count_step_t       count_dead_o,
-    output count_step_t       count_pileup_o,
-    output count_step_t       count_reorder_o,
-    output count_step_t       count_merged_o
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  logic                in_valid_i,
+    input  raw_single_t         in_i,
+    output logic                in_ready_o,
+    input  wmark_t              in_wmark_i,
+    input  bank_cfg_t     [1:0] bank_i,
+    input  switch_req_t         switch_req_i,
+    output switch_ack_t         switch_ack_o,
+    input  table_notice_t       table_notice_i,
+    input  logic                table_request_i,
+    input  logic                table_write_i,
+    input  logic                table_bank_i,
+    input  crystal_t            table_addr_i,
+    input  cal_entry_t          table_data_i,
+    output logic                table_valid_o,
+    output cal_entry_t          table_data_o,
+    output logic                active_epoch_o,
+    output logic                active_table_o,
+    output logic                out_valid_o,
+    output cal_item_t           out_o,
+    input  logic                out_ready_i,
+    output wmark_t              out_wmark_o,
+    output count_step_t         count_window_o,
+    output count_step_t         count_dead_o,
+    output count_step_t         count_pileup_o,
+    output count_step_t         count_reorder_o,
+    output count_step_t         count_merged_o
 );
 
   `include "fc_assert.svh"
@@ -75,6 +74,13 @@ module fc_calib
     cal_item_t item;
     wmark_t    wmark;
   } staged_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic                  bank;
+    logic [TableAddrW-1:0] addr;
+    cal_entry_t            data;
+  } held_write_t;
 
   // input register
   logic                              head_valid;
@@ -134,10 +140,19 @@ module fc_calib
   // table banks
   logic          [              1:0] pipe_request;
   logic          [              1:0] table_hit;
+  logic          [              1:0] drain;
+  held_write_t                       held_q;
+  logic                              held_stays;
+  logic                              pipe_bypass;
+  logic                              pipe_bypass_q;
+  cal_entry_t                        pipe_bypass_data_q;
+  logic                              table_bypass;
+  logic                              table_bypass_q;
+  cal_entry_t                        table_bypass_data_q;
   logic          [              1:0] ram_request;
   logic          [              1:0] ram_write;
-  logic          [   TableAddrW-1:0] ram_addr          [2];
-  cal_entry_t                        ram_read_data     [2];
+  logic          [   TableAddrW-1:0] ram_addr            [2];
+  cal_entry_t                        ram_read_data       [2];
   logic                              table_read_q;
   logic                              table_read_bank_q;
   logic                              table_valid_q;
@@ -217,9 +232,13 @@ module fc_calib
   // a cancel that meets the firing loses
   assign cancel = armed && switch_req_i.cancel && !fire;
 
-  // A table access to the bank that the next loaded single would read takes that cycle, so the
-  // head single waits one cycle. A token reads no table and may still be loaded.
-  assign table_yield = table_notice_i && table_notice_bank_i == table_q;
+  // A table read of the bank that the next loaded single would read takes that cycle, so the head
+  // single waits one cycle. A write waits in the held register for a free cycle instead, and only
+  // a write that finds the register still occupied makes the head wait, so that the old write
+  // leaves as the new one arrives. A token reads no table and may still be loaded.
+  assign held_stays = held_q.valid && drain == '0;
+  assign table_yield = table_notice_i.valid && (table_notice_i.write ?
+      (held_stays && held_q.bank == table_q) : table_notice_i.bank == table_q);
   assign head_pop = head_valid && credit_q && !(armed && fire_condition) && !table_yield;
   assign cut_time = late_condition ? bound : switch_req_i.switch_time;
 
@@ -315,14 +334,22 @@ module fc_calib
     end
   end
 
-  // table banks, the pipeline first
+  // table banks, the pipeline first, then a table read, then the held write
   for (genvar b = 0; b < 2; b++) begin : g_bank
     assign pipe_request[b] = slot1_q.valid && slot1_q.kind == ItemSingle && slot1_q.bank == b;
-    assign table_hit[b] = table_request_i && table_bank_i == b;
-    assign ram_request[b] = pipe_request[b] || table_hit[b];
-    assign ram_write[b] = !pipe_request[b] && table_write_i;
-    assign ram_addr[b] = pipe_request[b] ? slot1_q.crystal[TableAddrW-1:0] :
-        table_addr_i[TableAddrW-1:0];
+    assign table_hit[b] = table_request_i && !table_write_i && table_bank_i == b;
+    assign drain[b] = held_q.valid && held_q.bank == b && !pipe_request[b] && !table_hit[b];
+    assign ram_request[b] = pipe_request[b] || table_hit[b] || drain[b];
+    assign ram_write[b] = drain[b];
+    always_comb begin
+      if (pipe_request[b]) begin
+        ram_addr[b] = slot1_q.crystal[TableAddrW-1:0];
+      end else if (table_hit[b]) begin
+        ram_addr[b] = table_addr_i[TableAddrW-1:0];
+      end else begin
+        ram_addr[b] = held_q.addr;
+      end
+    end
 
     fc_ram_1rw #(
         .Depth(TableDepth),
@@ -332,11 +359,45 @@ module fc_calib
         .request_i   (ram_request[b]),
         .write_i     (ram_write[b]),
         .addr_i      (ram_addr[b]),
-        .write_data_i(table_data_i),
+        .write_data_i(held_q.data),
         .read_data_o (ram_read_data[b])
     );
 
     `FC_ASSERT(table_access_kept, !(pipe_request[b] && table_hit[b]))
+  end
+
+  // held write, read back through a bypass until it reaches its bank
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else if (table_request_i && table_write_i) begin
+      held_q.valid <= 1'b1;
+      held_q.bank  <= table_bank_i;
+      held_q.addr  <= table_addr_i[TableAddrW-1:0];
+      held_q.data  <= table_data_i;
+    end else if (drain != '0) begin
+      held_q.valid <= 1'b0;
+    end
+  end
+
+  assign pipe_bypass = held_q.valid && held_q.bank == slot1_q.bank &&
+      held_q.addr == slot1_q.crystal[TableAddrW-1:0];
+  assign table_bypass = held_q.valid && held_q.bank == table_bank_i &&
+      held_q.addr == table_addr_i[TableAddrW-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pipe_bypass_q  <= 1'b0;
+      table_bypass_q <= 1'b0;
+    end else begin
+      pipe_bypass_q  <= pipe_bypass;
+      table_bypass_q <= table_bypass;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pipe_bypass_data_q  <= held_q.data;
+    table_bypass_data_q <= held_q.data;
   end
 
   // table port answers two cycles after the request
@@ -354,7 +415,7 @@ module fc_calib
 
   always_ff @(posedge clk_i) begin
     if (table_read_q) begin
-      table_data_q <= ram_read_data[table_read_bank_q];
+      table_data_q <= table_bypass_q ? table_bypass_data_q : ram_read_data[table_read_bank_q];
     end
   end
 
@@ -373,7 +434,7 @@ module fc_calib
   end
 
   always_ff @(posedge clk_i) begin
-    entry3_q <= ram_read_data[slot2_q.bank];
+    entry3_q <= pipe_bypass_q ? pipe_bypass_data_q : ram_read_data[slot2_q.bank];
   end
 
   // stage 4: calibrated time, partial products
@@ -548,11 +609,15 @@ module fc_calib
   `FC_ASSERT(calib_ack_pulse, switch_ack_o.fired |=> !switch_ack_o.fired)
   `FC_ASSERT(calib_cancel_pulse, switch_ack_o.cancelled |=> !switch_ack_o.cancelled)
   `FC_ASSERT(calib_cancel_or_fire, !(switch_ack_o.fired && switch_ack_o.cancelled))
-  `FC_ASSERT(table_notice_first, table_request_i |-> $past(table_notice_i) && $past
-                                 (table_notice_bank_i) == table_bank_i)
+  `FC_ASSERT(table_held_free, table_request_i && table_write_i |-> !held_stays)
+  `FC_ASSERT(table_notice_first, table_request_i |-> $past(table_notice_i.valid) && $past
+                                 (table_notice_i.bank) == table_bank_i)
 
   `FC_COVER(cov_switch_cancel_firing, switch_req_i.cancel && fire)
   `FC_COVER(cov_table_yield, table_yield && head_valid && credit_q)
+  `FC_COVER(cov_table_held_wait, held_stays && pipe_request[held_q.bank])
+  `FC_COVER(cov_table_pipe_bypass, pipe_bypass && pipe_request[slot1_q.bank])
+  `FC_COVER(cov_table_read_bypass, table_bypass && table_request_i && !table_write_i)
   `FC_COVER(cov_table_active_write, table_request_i && table_write_i && table_bank_i == table_q)
 
 endmodule

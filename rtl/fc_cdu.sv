@@ -84,101 +84,100 @@ module fc_cdu
   );
 
   // configuration buses
-  global_cfg_t                  global_cfg;
-  bank_cfg_t   [           1:0] bank_cfg;
-  switch_req_t                  switch_req;
-  switch_ack_t                  switch_ack;
-  logic        [SwitchNumW-1:0] switch_number;
-  logic                         active_epoch;
-  logic                         active_table;
-  logic                         list_released;
-  logic                         hist_released;
-  logic                         frame_done;
+  global_cfg_t                    global_cfg;
+  bank_cfg_t     [           1:0] bank_cfg;
+  switch_req_t                    switch_req;
+  switch_ack_t                    switch_ack;
+  logic          [SwitchNumW-1:0] switch_number;
+  logic                           active_epoch;
+  logic                           active_table;
+  logic                           list_released;
+  logic                           hist_released;
+  logic                           frame_done;
 
   // table access
-  logic                         table_notice;
-  logic                         table_notice_bank;
-  logic                         table_request;
-  logic                         table_write;
-  logic                         table_bank;
-  crystal_t                     table_addr;
-  cal_entry_t                   table_write_data;
-  logic                         table_read_valid;
-  cal_entry_t                   table_read_data;
+  table_notice_t                  table_notice;
+  logic                           table_request;
+  logic                           table_write;
+  logic                           table_bank;
+  crystal_t                       table_addr;
+  cal_entry_t                     table_write_data;
+  logic                           table_read_valid;
+  cal_entry_t                     table_read_data;
 
   // links and merge leaves
-  wmark_t      [  NumLinks-1:0] last_arrival;
-  logic        [  NumLinks-1:0] link_joined;
-  logic        [  NumLinks-1:0] link_blocked;
-  logic        [  NumLinks-1:0] link_arrival;
-  logic        [  NumLinks-1:0] leaf_valid;
-  raw_single_t [  NumLinks-1:0] leaf_single;
-  logic        [  NumLinks-1:0] leaf_ready;
-  wmark_t      [  NumLinks-1:0] leaf_wmark;
-  link_stat_t  [  NumLinks-1:0] link_stat;
-  wmark_t                       latest_arrival;
+  wmark_t        [  NumLinks-1:0] last_arrival;
+  logic          [  NumLinks-1:0] link_joined;
+  logic          [  NumLinks-1:0] link_blocked;
+  logic          [  NumLinks-1:0] link_arrival;
+  logic          [  NumLinks-1:0] leaf_valid;
+  raw_single_t   [  NumLinks-1:0] leaf_single;
+  logic          [  NumLinks-1:0] leaf_ready;
+  wmark_t        [  NumLinks-1:0] leaf_wmark;
+  link_stat_t    [  NumLinks-1:0] link_stat;
+  wmark_t                         latest_arrival;
 
   // merged raw stream
-  logic                         merged_valid;
-  raw_single_t                  merged_single;
-  logic                         merged_ready;
-  wmark_t                       merged_wmark;
+  logic                           merged_valid;
+  raw_single_t                    merged_single;
+  logic                           merged_ready;
+  wmark_t                         merged_wmark;
 
   // calibrated stream
-  logic                         cal_valid;
-  cal_item_t                    cal_item;
-  logic                         cal_ready;
-  wmark_t                       cal_wmark;
+  logic                           cal_valid;
+  cal_item_t                      cal_item;
+  logic                           cal_ready;
+  wmark_t                         cal_wmark;
 
   // events
-  logic                         event_valid;
-  event_t                       event_item;
-  logic                         event_ready;
+  logic                           event_valid;
+  event_t                         event_item;
+  logic                           event_ready;
 
   // addressed events
-  logic                         list_valid;
-  lor_event_t                   list_item;
-  logic                         list_ready;
-  logic                         hist_valid;
-  lor_event_t                   hist_item;
-  logic                         hist_ready;
+  logic                           list_valid;
+  lor_event_t                     list_item;
+  logic                           list_ready;
+  logic                           hist_valid;
+  lor_event_t                     hist_item;
+  logic                           hist_ready;
 
   // write channels toward the mux
-  logic                         list_aw_valid;
-  axi_addr_t                    list_aw;
-  logic                         list_aw_ready;
-  logic                         list_w_valid;
-  axi_wdata_t                   list_w;
-  logic                         list_w_ready;
-  logic                         list_b_valid;
-  axi_bresp_t                   list_b;
-  logic                         list_b_ready;
-  logic                         hist_aw_valid;
-  axi_addr_t                    hist_aw;
-  logic                         hist_aw_ready;
-  logic                         hist_w_valid;
-  axi_wdata_t                   hist_w;
-  logic                         hist_w_ready;
-  logic                         hist_b_valid;
-  axi_bresp_t                   hist_b;
-  logic                         hist_b_ready;
-  logic                         hist_ar_valid;
-  axi_addr_t                    hist_ar;
-  logic                         hist_ar_ready;
-  logic                         hist_r_valid;
-  axi_rdata_t                   hist_r;
-  logic                         hist_r_ready;
+  logic                           list_aw_valid;
+  axi_addr_t                      list_aw;
+  logic                           list_aw_ready;
+  logic                           list_w_valid;
+  axi_wdata_t                     list_w;
+  logic                           list_w_ready;
+  logic                           list_b_valid;
+  axi_bresp_t                     list_b;
+  logic                           list_b_ready;
+  logic                           hist_aw_valid;
+  axi_addr_t                      hist_aw;
+  logic                           hist_aw_ready;
+  logic                           hist_w_valid;
+  axi_wdata_t                     hist_w;
+  logic                           hist_w_ready;
+  logic                           hist_b_valid;
+  axi_bresp_t                     hist_b;
+  logic                           hist_b_ready;
+  logic                           hist_ar_valid;
+  axi_addr_t                      hist_ar;
+  logic                           hist_ar_ready;
+  logic                           hist_r_valid;
+  axi_rdata_t                     hist_r;
+  logic                           hist_r_ready;
 
   // status toward the register block
-  unit_count_t                  unit_count;
-  logic        [          31:0] hist_lost_amount;
-  logic                         ring_level_irq;
-  logic                         ring_full_irq;
-  logic                         marker_lost_irq;
-  axi_error_t                   list_error;
-  axi_error_t                   hist_error;
-  logic                         ring_write_lap;
-  logic        [          31:0] ring_write_offset;
+  unit_count_t                    unit_count;
+  logic          [          31:0] hist_lost_amount;
+  logic                           ring_level_irq;
+  logic                           ring_full_irq;
+  logic                           marker_lost_irq;
+  axi_error_t                     list_error;
+  axi_error_t                     hist_error;
+  logic                           ring_write_lap;
+  logic          [          31:0] ring_write_offset;
 
   // ingress, one per link
   for (genvar link = 0; link < NumLinks; link++) begin : g_link
@@ -228,35 +227,34 @@ module fc_cdu
   fc_calib #(
       .NumLinks(NumLinks)
   ) u_calib (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_n),
-      .in_valid_i         (merged_valid),
-      .in_i               (merged_single),
-      .in_ready_o         (merged_ready),
-      .in_wmark_i         (merged_wmark),
-      .bank_i             (bank_cfg),
-      .switch_req_i       (switch_req),
-      .switch_ack_o       (switch_ack),
-      .table_notice_i     (table_notice),
-      .table_notice_bank_i(table_notice_bank),
-      .table_request_i    (table_request),
-      .table_write_i      (table_write),
-      .table_bank_i       (table_bank),
-      .table_addr_i       (table_addr),
-      .table_data_i       (table_write_data),
-      .table_valid_o      (table_read_valid),
-      .table_data_o       (table_read_data),
-      .active_epoch_o     (active_epoch),
-      .active_table_o     (active_table),
-      .out_valid_o        (cal_valid),
-      .out_o              (cal_item),
-      .out_ready_i        (cal_ready),
-      .out_wmark_o        (cal_wmark),
-      .count_window_o     (unit_count.energy_window),
-      .count_dead_o       (unit_count.dead),
-      .count_pileup_o     (unit_count.pileup),
-      .count_reorder_o    (unit_count.reorder_drop),
-      .count_merged_o     (unit_count.merged)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .in_valid_i     (merged_valid),
+      .in_i           (merged_single),
+      .in_ready_o     (merged_ready),
+      .in_wmark_i     (merged_wmark),
+      .bank_i         (bank_cfg),
+      .switch_req_i   (switch_req),
+      .switch_ack_o   (switch_ack),
+      .table_notice_i (table_notice),
+      .table_request_i(table_request),
+      .table_write_i  (table_write),
+      .table_bank_i   (table_bank),
+      .table_addr_i   (table_addr),
+      .table_data_i   (table_write_data),
+      .table_valid_o  (table_read_valid),
+      .table_data_o   (table_read_data),
+      .active_epoch_o (active_epoch),
+      .active_table_o (active_table),
+      .out_valid_o    (cal_valid),
+      .out_o          (cal_item),
+      .out_ready_i    (cal_ready),
+      .out_wmark_o    (cal_wmark),
+      .count_window_o (unit_count.energy_window),
+      .count_dead_o   (unit_count.dead),
+      .count_pileup_o (unit_count.pileup),
+      .count_reorder_o(unit_count.reorder_drop),
+      .count_merged_o (unit_count.merged)
   );
 
   fc_coinc #(
@@ -479,7 +477,6 @@ module fc_cdu
       .hist_released_i    (hist_released),
       .frame_done_i       (frame_done),
       .table_notice_o     (table_notice),
-      .table_notice_bank_o(table_notice_bank),
       .table_request_o    (table_request),
       .table_write_o      (table_write),
       .table_bank_o       (table_bank),

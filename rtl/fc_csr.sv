@@ -41,15 +41,14 @@ module fc_csr
     input  logic                         frame_done_i,
 
     // calibration table access
-    output logic       table_notice_o,
-    output logic       table_notice_bank_o,
-    output logic       table_request_o,
-    output logic       table_write_o,
-    output logic       table_bank_o,
-    output crystal_t   table_addr_o,
-    output cal_entry_t table_data_o,
-    input  logic       table_valid_i,
-    input  cal_entry_t table_data_i,
+    output table_notice_t table_notice_o,
+    output logic          table_request_o,
+    output logic          table_write_o,
+    output logic          table_bank_o,
+    output crystal_t      table_addr_o,
+    output cal_entry_t    table_data_o,
+    input  logic          table_valid_i,
+    input  cal_entry_t    table_data_i,
 
     // counters, errors and interrupt sources
     input link_stat_t  [NumLinks-1:0] link_stat_i,
@@ -406,7 +405,6 @@ module fc_csr
       .pending_o      (table_pending),
       .done_o         (table_done),
       .notice_o       (table_notice_o),
-      .notice_bank_o  (table_notice_bank_o),
       .request_o      (table_request_o),
       .write_o        (table_write_o),
       .bank_o         (table_bank_o),

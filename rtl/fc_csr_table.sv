@@ -16,14 +16,13 @@ module fc_csr_table
     output logic       done_o,
 
     // calibration table port
-    output logic       notice_o,
-    output logic       notice_bank_o,
-    output logic       request_o,
-    output logic       write_o,
-    output logic       bank_o,
-    output crystal_t   addr_o,
-    output cal_entry_t data_o,
-    input  logic       valid_i
+    output table_notice_t notice_o,
+    output logic          request_o,
+    output logic          write_o,
+    output logic          bank_o,
+    output crystal_t      addr_o,
+    output cal_entry_t    data_o,
+    input  logic          valid_i
 );
 
   `include "fc_assert.svh"
@@ -77,8 +76,9 @@ module fc_csr_table
   end
 
   assign pending_o = pending_q;
-  assign notice_o = notice_q.valid;
-  assign notice_bank_o = notice_q.bank;
+  assign notice_o.valid = notice_q.valid;
+  assign notice_o.write = notice_q.write;
+  assign notice_o.bank = notice_q.bank;
   assign request_o = request_q.valid;
   assign write_o = request_q.write;
   assign bank_o = request_q.bank;

@@ -242,6 +242,13 @@ package fc_pkg;
     switch_flags_t flags;
   } switch_req_t;
 
+  // table access announced one cycle ahead of the request
+  typedef struct packed {
+    logic valid;
+    logic write;
+    logic bank;
+  } table_notice_t;
+
   typedef struct packed {
     logic  fired;
     logic  cancelled;

@@ -484,12 +484,11 @@ index, the held words and the table unchanged.
 Only a write of ``TABLE_DATA_HI`` and a read of ``TABLE_DATA_LO`` use the table. The pipeline reads
 only the active bank. A table access to the active bank (``TABLE_ADDR`` bit 15 set) is never lost
 and adds no wait state to the APB access. A read of the active bank takes one cycle from the singles
-stream, in which no single starts its calibration. A write waits for a cycle in which no single
-reads the table, and takes a cycle from the singles stream only when the next write arrives before
-such a cycle has come. Accesses to the inactive bank take nothing from the singles stream.
+stream, in which no single starts its calibration. A write to the active bank is held until a cycle
+in which no single reads that bank, and takes a cycle from the singles stream only when the next
+write arrives before such a cycle has come. Accesses to the inactive bank take nothing from the singles stream.
 
-A write takes effect in the table two cycles after the cycle in which its ``TABLE_DATA_HI`` access
-completes. Every single accepted on its link after that completion cycle is calibrated with the new
+A write takes effect two cycles after the cycle in which its ``TABLE_DATA_HI`` access completes. Every single accepted on its link after that completion cycle is calibrated with the new
 entry. A single accepted earlier can be calibrated with either entry, but among the singles of one
 crystal, taken in raw-time order, none calibrated with the old entry follows one calibrated with the
 new entry. A read returns the entry as left by every write that completed before the read started.

@@ -139,6 +139,7 @@ module fc_calib
 
   // table banks
   logic          [              1:0] pipe_request;
+  logic          [              1:0] table_read;
   logic          [              1:0] table_hit;
   logic          [              1:0] drain;
   held_write_t                       held_q;
@@ -337,14 +338,15 @@ module fc_calib
   // table banks, the pipeline first, then a table read, then the held write
   for (genvar b = 0; b < 2; b++) begin : g_bank
     assign pipe_request[b] = slot1_q.valid && slot1_q.kind == ItemSingle && slot1_q.bank == b;
-    assign table_hit[b] = table_request_i && !table_write_i && table_bank_i == b;
-    assign drain[b] = held_q.valid && held_q.bank == b && !pipe_request[b] && !table_hit[b];
-    assign ram_request[b] = pipe_request[b] || table_hit[b] || drain[b];
+    assign table_read[b] = table_request_i && !table_write_i && table_bank_i == b;
+    assign drain[b] = held_q.valid && held_q.bank == b && !pipe_request[b] && !table_read[b];
+    assign table_hit[b] = table_read[b] || drain[b];
+    assign ram_request[b] = pipe_request[b] || table_hit[b];
     assign ram_write[b] = drain[b];
     always_comb begin
       if (pipe_request[b]) begin
         ram_addr[b] = slot1_q.crystal[TableAddrW-1:0];
-      end else if (table_hit[b]) begin
+      end else if (table_read[b]) begin
         ram_addr[b] = table_addr_i[TableAddrW-1:0];
       end else begin
         ram_addr[b] = held_q.addr;

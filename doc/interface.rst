@@ -545,9 +545,15 @@ and adds no wait state to the APB access. A read of the active bank takes one cy
 stream, in which no single starts its calibration. A write to the active bank is held until a cycle
 in which no single reads that bank, and takes a cycle from the singles stream only when the next
 write arrives before such a cycle has come. Accesses to the inactive bank take nothing from the singles stream.
+Each active-bank access thus takes at most one cycle from the singles stream. At 340 Mcps the
+calibration stage is busy in about 0.8 of its cycles, so software that rewrites the active bank
+during a scan keeps to one entry per 10 cycles. Faster writes are still never lost, but they hold
+the merge, the links are back-pressured, and the latency of the singles behind them grows.
 
-A write takes effect two cycles after the cycle in which its ``TABLE_DATA_HI`` access completes. Every single accepted on its link after that completion cycle is calibrated with the new
-entry. A single accepted earlier can be calibrated with either entry, but among the singles of one
+A write takes effect two cycles after the cycle in which its ``TABLE_DATA_HI`` access completes. A
+held write keeps the physical bank it was addressed to, also when a table-swap switch fires while it
+is held. Every single accepted on its link after that completion cycle that reads this bank is
+calibrated with the new entry. A single accepted earlier can be calibrated with either entry, but among the singles of one
 crystal, taken in raw-time order, none calibrated with the old entry follows one calibrated with the
 new entry. A read returns the entry as left by every write that completed before the read started.
 
@@ -580,6 +586,10 @@ single, or merge watermark, whose raw time is at or above T. From then on every 
 epoch tag and uses the new bank and, with a table swap, the other table bank. Every single whose raw
 time is before T uses the old settings. A coincidence uses the settings of the epoch of the single
 that opened its window.
+
+T is compared with raw times modulo 2^48, like every other time, so it must lie within 2^47 LSB of
+the module time when the switch is armed. A T that is more than 2^47 LSB in the past reads as the
+future and waits, and such a switch can only be cancelled.
 
 If a single at or above T has already been calibrated when the switch is armed, the switch is late.
 It fires at once, ``STATUS`` bit 4 and the late-arm interrupt are set, and the effective cut time is

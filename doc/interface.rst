@@ -624,6 +624,15 @@ counted.
    * - 25
      - beats discarded on disabled links
 
+Counter 12 follows an exact rule that does not depend on rate, back-pressure or cycle timing.
+Number the singles that reach the coincidence sorter (those left after calibration and reorder) in
+their stream order. The start of a delayed window is its first delayed member or, for a window with
+no member, the first single at or after ``t0 - D``. The window is lost when its start lies more than
+448 singles before the last member of its prompt group, that is when ``r - s > 448`` for start
+position s and last-member position r (r is the opener's own position in a group of one). A lost
+window gives no delayed event and adds one to counter 12 and nothing to counter 11. A window of a
+take-all group over 16 singles is never counted here, because the group is counted in counter 10.
+
 List mode
 ---------
 

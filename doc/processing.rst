@@ -97,14 +97,10 @@ has a delayed window. D must be at least W. Delayed members are numbered in stre
        energies
 
 A delayed event carries crystal A = the group member, crystal B = the delayed member, and
-``dt = (t_d + D) - t_a``. Delayed members are found in a history of the last 512 singles. The
-start of a window is the stream position of its first delayed member, or, for a window with no
-member, the position of the first single at or after ``t0 - D``. A window whose start lies more
-than 512 singles before its opener is lost: it gives no delayed event and is counted once, ahead of
-the take-all limit. The sorter evaluates a window a few cycles after its opener, when later singles
-may already be in the history, so the outcome is exact only for a window whose start lies less than
-432 or more than 528 singles before its opener. Tests keep their windows outside that band. A
-take-all prompt group over 16 singles is counted only as a prompt overflow.
+``dt = (t_d + D) - t_a``. Delayed members are found in a history of past singles, and a window that
+starts too far back in the stream is lost, by the exact rule of *Fuchu-CDU interface*, section
+Counters. A lost window gives no delayed event. A take-all prompt group over 16 singles is counted
+only as a prompt overflow.
 
 Every prompt and delayed candidate is checked against the FOV table of the opener's epoch: the
 pair is accepted when bit ``max(ma, mb)`` of ``FOV[min(ma, mb)]`` is set, where ma and mb are the

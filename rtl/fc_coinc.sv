@@ -46,6 +46,8 @@ module fc_coinc
   logic                           closed_ready;
   logic                           hist_write;
   hist_entry_t                    hist_entry;
+  logic        [        SeqW-1:0] hist_seq;
+  logic                           backlog;
   logic                           prompt_over;
 
   // closed groups
@@ -121,6 +123,8 @@ module fc_coinc
       .out_valid_o (formed_valid),
       .out_o       (formed),
       .out_ready_i (closed_ready),
+      .backlog_i   (backlog),
+      .hist_seq_i  (hist_seq),
       .hist_write_o(hist_write),
       .hist_entry_o(hist_entry),
       .count_over_o(prompt_over)
@@ -158,7 +162,9 @@ module fc_coinc
         .out_o         (collected),
         .out_ready_i   (hold_ready),
         .count_over_o  (delayed_over),
-        .count_lost_o  (history_lost)
+        .count_lost_o  (history_lost),
+        .head_o        (hist_seq),
+        .backlog_o     (backlog)
     );
   end else begin : g_no_history
     /* verilator lint_off UNUSEDSIGNAL */
@@ -171,6 +177,8 @@ module fc_coinc
     assign collect_ready = hold_ready;
     assign delayed_over = 1'b0;
     assign history_lost = 1'b0;
+    assign hist_seq = '0;
+    assign backlog = 1'b0;
   end
 
   fc_coinc_hold u_hold (

@@ -2,22 +2,24 @@ module fc_coinc_former
   import fc_pkg::*;
   import fc_coinc_pkg::*;
 (
-    input  logic              clk_i,
-    input  logic              rst_ni,
-    input  logic              in_valid_i,
-    input  cal_item_t         in_i,
-    output logic              in_ready_o,
-    input  wmark_t            in_wmark_i,
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   in_valid_i,
+    input  cal_item_t              in_i,
+    output logic                   in_ready_o,
+    input  wmark_t                 in_wmark_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // only the window and policy fields of the banks are read here
-    input  bank_cfg_t   [1:0] bank_i,
+    input  bank_cfg_t   [     1:0] bank_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic              out_valid_o,
-    output group_t            out_o,
-    input  logic              out_ready_i,
-    output logic              hist_write_o,
-    output hist_entry_t       hist_entry_o,
-    output logic              count_over_o
+    output logic                   out_valid_o,
+    output group_t                 out_o,
+    input  logic                   out_ready_i,
+    input  logic                   backlog_i,
+    input  logic        [SeqW-1:0] hist_seq_i,
+    output logic                   hist_write_o,
+    output hist_entry_t            hist_entry_o,
+    output logic                   count_over_o
 );
 
   `include "fc_assert.svh"
@@ -29,6 +31,7 @@ module fc_coinc_former
   time_t                                               start_q;
   time_t                                               end_q;
   crystal_t                                            opener_q;
+  logic          [         SeqW-1:0]                   last_seq_q;
   logic          [        SizeW-1:0]                   size_q;
   member_t       [     GroupMax-1:0]                   member_q;
 
@@ -65,8 +68,10 @@ module fc_coinc_former
   group_t                                              group;
 
   // the close item takes the slot from the input, so a busy stream cannot starve it
+  // the input also waits while a closed group lags the history writer, so that its window is
+  // still in the ring when the cursor reaches it
   assign close_ready = due_q && !old_open;
-  assign in_ready_o = out_ready_i && !close_ready;
+  assign in_ready_o = out_ready_i && !close_ready && !backlog_i;
   assign accept = in_valid_i && in_ready_o;
   assign is_single = accept && (in_i.kind == ItemSingle);
   assign is_token = accept && (in_i.kind == ItemToken);
@@ -103,6 +108,7 @@ module fc_coinc_former
     group.policy = policy_q;
     group.open_time = start_q;
     group.opener = opener_q;
+    group.last_seq = last_seq_q;
     group.size = size_q;
     group.member = member_q;
     unique case (policy_q)
@@ -149,6 +155,7 @@ module fc_coinc_former
       start_q <= '0;
       end_q <= '0;
       opener_q <= '0;
+      last_seq_q <= '0;
       size_q <= '0;
       best_q <= '0;
       second_q <= '0;
@@ -157,6 +164,7 @@ module fc_coinc_former
       best_first_q <= 1'b1;
     end else if (is_single && joins) begin
       size_q <= size_step(size_q);
+      last_seq_q <= hist_seq_i;
       if (size_q == SizeW'(1) || in_i.energy > best_energy_q) begin
         if (in_i.energy > best_energy_q) begin
           best_q <= incoming;
@@ -181,6 +189,7 @@ module fc_coinc_former
       start_q <= in_i.cal_time;
       end_q <= in_i.cal_time + time_t'(bank_i[in_i.epoch].window);
       opener_q <= in_i.crystal;
+      last_seq_q <= hist_seq_i;
       size_q <= SizeW'(1);
       best_q <= '{crystal: in_i.crystal, offset: '0};
       best_energy_q <= in_i.energy;

@@ -2,24 +2,26 @@ module fc_coinc_history
   import fc_pkg::*;
   import fc_coinc_pkg::*;
 (
-    input  logic              clk_i,
-    input  logic              rst_ni,
-    input  logic              hist_write_i,
-    input  hist_entry_t       hist_entry_i,
-    input  logic              in_valid_i,
-    input  group_t            in_i,
-    output logic              in_ready_o,
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   hist_write_i,
+    input  hist_entry_t            hist_entry_i,
+    input  logic                   in_valid_i,
+    input  group_t                 in_i,
+    output logic                   in_ready_o,
     /* verilator lint_off UNUSEDSIGNAL */
     // only the window and delay fields of the banks are read here
-    input  bank_cfg_t   [1:0] bank_i,
-    input  switch_req_t       switch_req_i,
+    input  bank_cfg_t   [     1:0] bank_i,
+    input  switch_req_t            switch_req_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic              active_epoch_i,
-    output logic              out_valid_o,
-    output group_t            out_o,
-    input  logic              out_ready_i,
-    output logic              count_over_o,
-    output logic              count_lost_o
+    input  logic                   active_epoch_i,
+    output logic                   out_valid_o,
+    output group_t                 out_o,
+    input  logic                   out_ready_i,
+    output logic                   count_over_o,
+    output logic                   count_lost_o,
+    output logic        [SeqW-1:0] head_o,
+    output logic                   backlog_o
 );
 
   `include "fc_assert.svh"
@@ -43,19 +45,13 @@ module fc_coinc_history
   logic        [     1:0][  SeqW-1:0]                cursor_next;
   logic        [     1:0][       3:0][     SeqW-1:0] cursor_step;
   logic        [SeqW-1:0]                            rewind_to;
-  logic                                              rewind_drops;
-  logic        [     1:0]                            rewound_q;
   logic        [     1:0]                            first_valid_q;
   logic        [     1:0]                            second_valid_q;
-  logic        [     1:0]                            lost_q;
-  logic        [     1:0]                            lost_d;
   logic        [     1:0][  SeqW-1:0]                lag;
   logic        [     1:0]                            owns;
   logic        [     1:0][       1:0]                advance;
   logic        [     1:0]                            rewind;
   logic        [     1:0]                            forced;
-  time_t       [     1:0]                            lost_time_q;
-  logic        [     1:0]                            lost_window;
   logic        [     1:0]                            first_below_target;
   logic        [     1:0]                            second_below_target;
 
@@ -90,8 +86,12 @@ module fc_coinc_history
   logic        [     1:0]                            work_advance;
   logic                                              collect;
   logic                                              boundary;
-  logic                                              lost_hit;
-  logic                                              complete_q;
+  logic                                              started_q;
+  logic                                              start_found;
+  logic        [SeqW-1:0]                            start_lag;
+  logic                                              far_first;
+  logic                                              far_second;
+  logic                                              lost_now;
   logic                                              finish;
   logic                                              load;
   logic                                              take_all;
@@ -99,6 +99,11 @@ module fc_coinc_history
   logic                                              prompt_over;
   hist_entry_t                                       taken;
   member_t                                           incoming;
+
+  // input back-pressure
+  logic                                              oldest_valid;
+  logic        [SeqW-1:0]                            oldest_seq;
+  logic                                              backlog_q;
 
   // output register
   logic                                              out_valid_q;
@@ -189,9 +194,14 @@ module fc_coinc_history
     end
   end
 
-  // a window is lost when an entry at or after its start was pushed out of the ring before its
-  // end was seen, so a complete window held by a stalled output keeps its members
-  assign lost_hit = work_pairs && lost_window[work_epoch] && !complete_q;
+  // the loss is decided by stream position when the start is found, and the distance for a start
+  // under the second entry is one less, so both are ready before the entries are compared
+  assign start_found = work_pairs && work_first_valid && !started_q &&
+      (!first_below_start || (work_second_valid && !second_below_start));
+  assign start_lag = work_q.last_seq - cursor_q[work_epoch];
+  assign far_first = start_lag > SeqW'(LossLimit);
+  assign far_second = start_lag > SeqW'(LossLimit + 1);
+  assign lost_now = start_found && (first_below_start ? far_second : far_first);
 
   assign finish = work_valid_q && (!out_valid_q || out_ready_i) && (!work_pairs || boundary);
   assign load = in_valid_i && in_ready_o;
@@ -202,7 +212,7 @@ module fc_coinc_history
   always_comb begin
     work_d = work_q;
     best_energy_d = best_energy_q;
-    if (lost_hit) begin
+    if (lost_now) begin
       work_d.delayed_lost = 1'b1;
     end
     if (collect) begin
@@ -230,7 +240,6 @@ module fc_coinc_history
   // the oldest entry a rewound cursor may use, clamped to entry 0 only while the writer is still
   // short of the restart distance, so that a rewind around the first wrap keeps within the lag limit
   assign rewind_to = (filled_q || (head_q >= Restart)) ? head_q - Restart : '0;
-  assign rewind_drops = filled_q || (head_q > Restart);
 
   // cursor moves
   always_comb begin
@@ -249,21 +258,13 @@ module fc_coinc_history
       if (forced[e]) begin
         advance[e] = 2'd1;
       end
-      lost_window[e] = lost_q[e] && !time_before(lost_time_q[e], start_q);
       rewind[e] = switch_req_i.arm && !arm_q && (active_epoch_i != 1'(e)) && !owns[e];
-      lost_d[e] = lost_q[e];
       if (rewind[e]) begin
         cursor_d[e] = rewind_to;
         cursor_next[e] = rewind_to + 1'b1;
-        lost_d[e] = 1'b0;
       end else begin
         cursor_d[e] = cursor_step[e][advance[e]];
         cursor_next[e] = cursor_step[e][advance[e]+2'd1];
-        if (forced[e] || rewound_q[e]) begin
-          lost_d[e] = 1'b1;
-        end else if (owns[e] && !lost_window[e]) begin
-          lost_d[e] = 1'b0;
-        end
       end
     end
   end
@@ -273,10 +274,8 @@ module fc_coinc_history
       head_q <= '0;
       filled_q <= 1'b0;
       cursor_q <= '0;
-      rewound_q <= '0;
       first_valid_q <= '0;
       second_valid_q <= '0;
-      lost_q <= '0;
       arm_q <= 1'b0;
     end else begin
       if (hist_write_i) begin
@@ -289,27 +288,8 @@ module fc_coinc_history
         first_valid_q[e]  <= (cursor_d[e] != head_q);
         second_valid_q[e] <= (cursor_d[e] != head_q) && (cursor_next[e] != head_q);
       end
-      for (int e = 0; e < 2; e++) begin
-        rewound_q[e] <= rewind[e] && rewind_drops;
-      end
       cursor_q <= cursor_d;
-      lost_q <= lost_d;
       arm_q <= switch_req_i.arm;
-    end
-  end
-
-  // time of the newest entry skipped to keep ahead of the writer
-  // entries left behind by a rewind count as skipped, and the entry under the rewound cursor stands
-  // in for the newest of them, because that one is not read
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lost_time_q <= '0;
-    end else begin
-      for (int e = 0; e < 2; e++) begin
-        if (forced[e] || rewound_q[e]) begin
-          lost_time_q[e] <= first[e].cal_time;
-        end
-      end
     end
   end
 
@@ -336,18 +316,18 @@ module fc_coinc_history
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       work_valid_q <= 1'b0;
-      complete_q <= 1'b0;
+      started_q <= 1'b0;
       start_q <= '0;
       end_q <= '0;
     end else if (load) begin
       work_valid_q <= 1'b1;
-      complete_q <= 1'b0;
+      started_q <= 1'b0;
       start_q <= in_i.open_time - time_t'(bank_i[in_i.epoch].delay);
       end_q <= in_i.open_time - time_t'(span_q[in_i.epoch]);
     end else if (finish) begin
       work_valid_q <= 1'b0;
-    end else if (work_pairs && boundary) begin
-      complete_q <= 1'b1;
+    end else if (start_found) begin
+      started_q <= 1'b1;
     end
   end
 
@@ -383,6 +363,21 @@ module fc_coinc_history
   assign out_valid_o = out_valid_q;
   assign out_o = out_q;
 
+  // hold the input while the oldest closed group lags the writer by the stall distance
+  assign oldest_valid = work_pairs || (in_valid_i && (in_i.kind == GroupPairs));
+  assign oldest_seq = work_pairs ? work_q.last_seq : in_i.last_seq;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      backlog_q <= 1'b0;
+    end else begin
+      backlog_q <= oldest_valid && ((head_q - oldest_seq) >= SeqW'(BacklogStall));
+    end
+  end
+
+  assign backlog_o = backlog_q;
+  assign head_o = head_q;
+
   // a take-all group over the limit is counted by the former alone
   assign prompt_over = take_all && (work_q.size == SizeOver);
   assign count_lost_o = finish && work_pairs && work_d.delayed_lost && !prompt_over;
@@ -392,7 +387,8 @@ module fc_coinc_history
   `FC_COVER(history_forced, forced[0] || forced[1])
   `FC_COVER(history_rewind, rewind[0] || rewind[1])
   `FC_COVER(history_rewind_wrap, (rewind[0] || rewind[1]) && !filled_q && (head_q >= Restart))
-  `FC_COVER(history_rewind_drops, rewound_q[0] || rewound_q[1])
+  `FC_COVER(history_lost, count_lost_o)
+  `FC_COVER(history_backlog, backlog_q)
   `FC_COVER(history_two_skips, work_advance == 2'd2)
   `FC_ASSERT_HANDSHAKE(history_out, out_valid_o, out_ready_i, out_o)
   `FC_ASSERT(cursor_forward0, !rewind[0] |-> (cursor_d[0] - cursor_q[0]) <= SeqW'(2))
@@ -401,8 +397,13 @@ module fc_coinc_history
   `FC_ASSERT(cursor_lag1, lag[1] <= LagLimit)
   `FC_ASSERT(forced_valid0, forced[0] |-> first_valid_q[0])
   `FC_ASSERT(forced_valid1, forced[1] |-> first_valid_q[1])
-  `FC_ASSERT(rewound_valid0, rewound_q[0] |-> first_valid_q[0])
-  `FC_ASSERT(rewound_valid1, rewound_q[1] |-> first_valid_q[1])
+  `FC_ASSERT(backlog_work, work_pairs |-> (head_q - work_q.last_seq) <= SeqW'(BacklogMax))
+  `FC_ASSERT(
+      backlog_next,
+      in_valid_i && (in_i.kind == GroupPairs) |-> (head_q - in_i.last_seq) <= SeqW'(BacklogMax))
+  `FC_ASSERT(start_behind_last, start_found |-> start_lag <= SeqW'(LagLimit))
+  `FC_ASSERT(kept_window_not_forced,
+             work_pairs && started_q && !work_q.delayed_lost |-> !forced[work_epoch])
   `FC_ASSERT(rewind_lag0, rewind[0] |=> lag[0] <= SeqW'(Restart + 1))
   `FC_ASSERT(rewind_lag1, rewind[1] |=> lag[1] <= SeqW'(Restart + 1))
   `FC_ASSERT(cursor_behind_head0, first_valid_q[0] |-> cursor_q[0] != head_q)

@@ -11,6 +11,9 @@ package fc_coinc_pkg;
   localparam int unsigned HistDepth = 512;
   localparam int unsigned HistAddrW = 9;
   localparam int unsigned SeqW = 10;
+  localparam int unsigned LossLimit = 448;
+  localparam int unsigned BacklogStall = 48;
+  localparam int unsigned BacklogMax = 56;
   localparam int unsigned HoldDepth = 32;
   localparam int unsigned CloseOffsetW = 11;
 
@@ -41,6 +44,7 @@ package fc_coinc_pkg;
     switch_flags_t          flags;
     logic                   late;
     crystal_t               opener;
+    logic [SeqW-1:0]        last_seq;
     logic [SizeW-1:0]       size;
     logic [SizeW-1:0]       prompt_count;
     member_t [GroupMax-1:0] member;

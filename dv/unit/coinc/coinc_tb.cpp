@@ -59,7 +59,6 @@ struct Event {
   uint64_t open_time;
   int flags;
   int late;
-  bool optional;
   int window;
 };
 
@@ -68,17 +67,6 @@ struct Counts {
   uint64_t delayed_over = 0;
   uint64_t history_lost = 0;
   uint64_t fov_reject = 0;
-};
-
-// windows near the history limit may go either way, so the model gives a range
-struct Range {
-  uint64_t low = 0;
-  uint64_t high = 0;
-  void add(bool certain) {
-    high++;
-    if (certain) low++;
-  }
-  bool holds(uint64_t value) const { return value >= low && value <= high; }
 };
 
 struct TestCfg {
@@ -104,6 +92,8 @@ struct TestCfg {
   int first_arm_at = 0;
   int arm_lead = 40;
   int dense_block = 0;
+  bool at_limit = false;
+  bool backlog = false;
 };
 
 int tag_of(int gen) { return gen & 1; }
@@ -123,20 +113,20 @@ struct Model {
   std::vector<std::vector<Event>> prompt;
   std::vector<std::vector<Event>> delayed;
   uint64_t prompt_over = 0;
-  Range delayed_over;
-  Range history_lost;
-  Range fov_reject;
+  uint64_t delayed_over = 0;
+  uint64_t history_lost = 0;
+  uint64_t fov_reject = 0;
+  uint64_t kept_at_limit = 0;
+  uint64_t lost_past_limit = 0;
   int windows = 0;
 
-  // a window starting more than 512 singles before its opener is lost, 432 to 528 is either way
-  static constexpr size_t kHistory = 512;
-  static constexpr size_t kNearLow = 432;
-  static constexpr size_t kNearHigh = 528;
+  // a window whose start lies more than 448 singles before the last prompt member is lost
+  static constexpr size_t kLossLimit = 448;
 
-  void emit(std::vector<Event>& list, const Bank& bank, int epoch, bool is_delayed, bool optional,
+  void emit(std::vector<Event>& list, const Bank& bank, int epoch, bool is_delayed,
             const Single& a, const Single& b, int dt, uint64_t open_time) {
     if (!fov_accepts(bank, a.crystal, b.crystal)) {
-      fov_reject.add(!optional);
+      fov_reject++;
       return;
     }
     Event e{};
@@ -146,7 +136,6 @@ struct Model {
     e.b = b.crystal;
     e.dt = dt;
     e.open_time = open_time & kTimeMask;
-    e.optional = optional;
     e.window = windows;
     list.push_back(e);
   }
@@ -180,7 +169,7 @@ struct Model {
 
       // prompt
       if (n == 2) {
-        emit(plist, bank, epoch, false, false, group[0], group[1], int(group[1].t - group[0].t), t0);
+        emit(plist, bank, epoch, false, group[0], group[1], int(group[1].t - group[0].t), t0);
       } else if (n >= 3) {
         if (bank.policy == kTakeAll) {
           if (n > kGroupMax) {
@@ -189,7 +178,7 @@ struct Model {
           } else {
             for (size_t x = 0; x < n; x++)
               for (size_t y = x + 1; y < n; y++)
-                emit(plist, bank, epoch, false, false, group[x], group[y],
+                emit(plist, bank, epoch, false, group[x], group[y],
                      int(group[y].t - group[x].t), t0);
           }
         } else if (bank.policy == kHighest) {
@@ -197,25 +186,27 @@ struct Model {
           size_t second = highest(group, first);
           size_t x = std::min(first, second);
           size_t y = std::max(first, second);
-          emit(plist, bank, epoch, false, false, group[x], group[y], int(group[y].t - group[x].t),
+          emit(plist, bank, epoch, false, group[x], group[y], int(group[y].t - group[x].t),
                t0);
         }
       }
 
       // delayed
       if (delayed_en && !over) {
-        uint64_t start = t0 - bank.delay;
-        uint64_t stop = start + bank.window;
-        auto by_time = [](const Single& x, uint64_t t) { return x.t < t; };
+        // signed, so that a window before the first single of the stream starts at position 0
+        int64_t start = int64_t(t0) - bank.delay;
+        int64_t stop = start + bank.window;
+        auto by_time = [](const Single& x, int64_t t) { return int64_t(x.t) < t; };
         size_t first = size_t(std::lower_bound(stream.begin(), stream.end(), start, by_time) -
                               stream.begin());
         size_t last = size_t(std::lower_bound(stream.begin(), stream.end(), stop, by_time) -
                              stream.begin());
-        size_t distance = first < i ? i - first : 0;
-        bool near = distance > kNearLow && distance <= kNearHigh;
-        bool lost = distance > kHistory;
-        if (near || lost) history_lost.add(!near);
-        if (first == last || (lost && !near)) {
+        size_t distance = j - 1 - first;
+        bool lost = distance > kLossLimit;
+        if (lost) history_lost++;
+        if (distance == kLossLimit) kept_at_limit++;
+        if (distance == kLossLimit + 1) lost_past_limit++;
+        if (first == last || lost) {
           i = j;
           continue;
         }
@@ -225,23 +216,23 @@ struct Model {
         };
         if (bank.policy == kTakeAll) {
           if (members.size() > size_t(kGroupMax)) {
-            delayed_over.add(!near);
+            delayed_over++;
           } else {
             for (const Single& d : members) {
-              emit(dlist, bank, epoch, true, near, opener, d, delayed_dt(opener, d), t0);
+              emit(dlist, bank, epoch, true, opener, d, delayed_dt(opener, d), t0);
               for (size_t m = 1; m < n; m++) {
                 if (group[m].t < d.t + bank.delay)
-                  emit(dlist, bank, epoch, true, near, group[m], d, delayed_dt(group[m], d), t0);
+                  emit(dlist, bank, epoch, true, group[m], d, delayed_dt(group[m], d), t0);
               }
             }
           }
         } else if (bank.policy == kKillAll) {
           if (members.size() == 1)
-            emit(dlist, bank, epoch, true, near, opener, members[0], delayed_dt(opener, members[0]),
+            emit(dlist, bank, epoch, true, opener, members[0], delayed_dt(opener, members[0]),
                  t0);
         } else {
           size_t best = highest(members, SIZE_MAX);
-          emit(dlist, bank, epoch, true, near, opener, members[best],
+          emit(dlist, bank, epoch, true, opener, members[best],
                delayed_dt(opener, members[best]), t0);
         }
       }
@@ -249,17 +240,6 @@ struct Model {
     }
   }
 };
-
-// optional windows that the design left out are skipped
-void skip_optional(const std::vector<Event>& list, size_t& pos, const Event* got) {
-  while (pos < list.size() && list[pos].optional) {
-    if (got && list[pos].a == got->a && list[pos].b == got->b &&
-        list[pos].open_time == got->open_time)
-      return;
-    int window = list[pos].window;
-    while (pos < list.size() && list[pos].window == window) pos++;
-  }
-}
 
 struct Stimulus {
   std::vector<Single> singles;
@@ -358,12 +338,16 @@ Stimulus make_stimulus(const TestCfg& cfg, std::mt19937_64& rng) {
             raw.end());
 
   // singles 4 LSB apart, placed just after the start of the first new-epoch windows, so that those
-  // windows start behind the cursor rewound at arming
-  if (cfg.dense_block > 0 && cfg.switches > 0 && !raw.empty()) {
+  // with switches, windows start behind the cursor rewound at arming; without, a second block
+  // one delay later has its own delayed windows full, so the history falls behind the writer
+  if (cfg.dense_block > 0 && !raw.empty()) {
     uint64_t cut = raw.front().t + (raw.back().t - raw.front().t) / uint64_t(cfg.switches + 1);
     uint64_t at = cut - uint64_t(cfg.delay[1]) + 500;
-    for (int k = 0; k < cfg.dense_block; k++)
+    for (int k = 0; k < cfg.dense_block; k++) {
       raw.push_back({at + 4 * uint64_t(k), crystal(), energy(), 0});
+      if (cfg.switches == 0)
+        raw.push_back({at + uint64_t(cfg.delay[0]) + 4 * uint64_t(k), crystal(), energy(), 0});
+    }
     std::sort(raw.begin(), raw.end(), [](const Single& x, const Single& y) {
       return x.t != y.t ? x.t < y.t : x.crystal < y.crystal;
     });
@@ -580,6 +564,7 @@ int run_test(const TestCfg& cfg, bool delayed_en) {
   uint64_t prompt_events = 0;
   uint64_t delayed_events = 0;
   uint64_t in_stalls = 0;
+  uint64_t backlog_cycles = 0;
   double backlog_max = 0;
   int stall_left = 0;
 
@@ -669,6 +654,7 @@ int run_test(const TestCfg& cfg, bool delayed_en) {
 
     bool in_fire = dut->in_valid_i && dut->in_ready_o;
     if (dut->in_valid_i && !dut->in_ready_o) in_stalls++;
+    if (dut->backlog_o) backlog_cycles++;
     bool out_fire = dut->out_valid_o && dut->out_ready_i;
     if (out_fire) {
       Event got{};
@@ -688,7 +674,6 @@ int run_test(const TestCfg& cfg, bool delayed_en) {
         } else {
           const Switch& sw = stim.switches[gen_out];
           if (prompt_pos != model.prompt[gen_out].size()) fail("token before the last prompt event");
-          skip_optional(model.delayed[gen_out], delayed_pos, nullptr);
           if (delayed_pos != model.delayed[gen_out].size())
             fail("token before the last delayed event");
           if (got.epoch != tag_of(gen_out) || got.open_time != (sw.cut & kTimeMask) ||
@@ -702,7 +687,6 @@ int run_test(const TestCfg& cfg, bool delayed_en) {
         auto& list = got.delayed ? model.delayed[gen_out] : model.prompt[gen_out];
         size_t& pos = got.delayed ? delayed_pos : prompt_pos;
         if (got.delayed) delayed_events++; else prompt_events++;
-        if (got.delayed) skip_optional(list, pos, &got);
         if (pos >= list.size()) {
           char text[200];
           std::snprintf(text, sizeof text, "extra %s event a=%d b=%d dt=%d epoch=%d",
@@ -743,11 +727,9 @@ int run_test(const TestCfg& cfg, bool delayed_en) {
     idle = out_fire ? 0 : idle + 1;
     tick();
 
-    size_t settled = delayed_pos;
-    skip_optional(model.delayed[gen_out], settled, nullptr);
     bool finished = next_item >= stim.items.size() && gen_out == int(stim.switches.size()) &&
                     prompt_pos == model.prompt[gen_out].size() &&
-                    settled == model.delayed[gen_out].size() && idle > 200;
+                    delayed_pos == model.delayed[gen_out].size() && idle > 200;
     if (finished) {
       for (int k = 0; k < 200; k++) {
         dut->out_ready_i = 1;
@@ -769,15 +751,21 @@ int run_test(const TestCfg& cfg, bool delayed_en) {
   }
 
   if (seen.prompt_over != model.prompt_over) fail("prompt over count");
-  if (!model.delayed_over.holds(seen.delayed_over)) fail("delayed over count");
-  if (!model.history_lost.holds(seen.history_lost)) fail("history lost count");
-  if (!model.fov_reject.holds(seen.fov_reject)) fail("fov reject count");
-  if (cfg.lossy && delayed_en && model.history_lost.low == 0) fail("no certain history loss");
-  if (cfg.lossy && delayed_en)
-    std::printf("%-18s history lost %llu, model %llu to %llu\n", cfg.name.c_str(),
-                (unsigned long long)seen.history_lost, (unsigned long long)model.history_lost.low,
-                (unsigned long long)model.history_lost.high);
-  if (!cfg.lossy && model.history_lost.high != 0) fail("stream reaches the history limit");
+  if (seen.delayed_over != model.delayed_over) fail("delayed over count");
+  if (seen.history_lost != model.history_lost) fail("history lost count");
+  if (seen.fov_reject != model.fov_reject) fail("fov reject count");
+  if (cfg.lossy && delayed_en && model.history_lost == 0) fail("no history loss");
+  if (!cfg.lossy && model.history_lost != 0) fail("stream reaches the history limit");
+  if (cfg.backlog && delayed_en) {
+    std::printf("%-18s cycles with the input held for the history %llu\n", cfg.name.c_str(),
+                (unsigned long long)backlog_cycles);
+    if (backlog_cycles == 0) fail("the history never held the input");
+  }
+  if (cfg.at_limit && delayed_en) {
+    std::printf("%-18s windows kept at the limit %llu, lost one past it %llu\n", cfg.name.c_str(),
+                (unsigned long long)model.kept_at_limit, (unsigned long long)model.lost_past_limit);
+    if (model.kept_at_limit == 0 || model.lost_past_limit == 0) fail("no window at the limit");
+  }
   if (cfg.paced) {
     std::printf("%-18s most cycles an item waited past its time: %.0f\n", cfg.name.c_str(),
                 backlog_max);
@@ -834,6 +822,8 @@ int main(int argc, char** argv) {
       {"long_stalls", 32, {kTakeAll, kHighest}, {256, 320}, {6400, 2000}, 3, 1, 4000, 0, 5, true, 7000, false, 0, 50, 70, false, {0, 0}, 600},
       {"arm_wrap", 33, {kTakeAll, kHighest}, {256, 256}, {6400, 64000}, 1, 313, 1400, 0, 0, true, 5000, false, 0, 50, 70, false, {0, 0}, 0, 510},
       {"arm_far", 34, {kKillAll, kHighest}, {256, 256}, {64000, 64000}, 1, 313, 3000, 0, 0, true, 5000, true, 0, 0, 70, false, {0, 0}, 0, 0, 1, 700},
+      {"history_edge", 35, {kKillAll, kTakeAll}, {256, 256}, {56000, 56000}, 2, 167, 12000, 0, 10, true, 5000, true, 0, 50, 70, false, {0, 0}, 0, 0, 40, 0, true},
+      {"history_stall", 36, {kHighest, kHighest}, {256, 256}, {56000, 56000}, 0, 2000, 3000, 0, 5, true, 5000, false, 0, 50, 70, false, {0, 0}, 600, 0, 40, 300, false, true},
       {"reset_traffic", 26, {kTakeAll, kHighest}, {256, 320}, {6400, 2000}, 2, 1, 3000, 5, 30, true, 7000, false, 700},
   };
   int failures = 0;

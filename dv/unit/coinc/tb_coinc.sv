@@ -36,7 +36,8 @@ module tb_coinc
     output logic [CountStepW-1:0]                      count_prompt_over_o,
     output logic [CountStepW-1:0]                      count_delayed_over_o,
     output logic [CountStepW-1:0]                      count_history_lost_o,
-    output logic [CountStepW-1:0]                      count_fov_reject_o
+    output logic [CountStepW-1:0]                      count_fov_reject_o,
+    output logic                                       backlog_o
 );
 
   cal_item_t         item;
@@ -97,5 +98,6 @@ module tb_coinc
   assign out_time_o = out_event.open_time;
   assign out_flags_o = out_event.flags;
   assign out_late_o = out_event.late;
+  assign backlog_o = u_dut.backlog;
 
 endmodule

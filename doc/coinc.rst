@@ -43,8 +43,8 @@ per cycle.
      - joins the two event streams and the close token, output skid buffer
 
 The internal item between the former and the engines is ``group_t`` (package ``fc_coinc_pkg``). It
-carries the opener's epoch, policy, time and crystal, the member count, up to 16 prompt members and
-up to 16 delayed members. A member is stored as its crystal and a 10-bit time offset from the start
+carries the opener's epoch, policy, time and crystal, the member count, the history sequence number
+of its last member, up to 16 prompt members and up to 16 delayed members. A member is stored as its crystal and a 10-bit time offset from the start
 of its window, so every ``dt`` is a 10-bit subtract and no engine needs a 48-bit time. The same
 item type also carries the switch and close items between groups.
 
@@ -125,7 +125,7 @@ group of 17 or more is counted here and has no prompt or delayed events.
 
 Every single is written into the history ring in the cycle it is accepted. ``in_ready_o`` is the
 registered not-full flag of the closed-group queue, held low for the cycle in which the close item
-of a switch is sent. The former emits at most one item per cycle.
+of a switch is sent and while the history holds the input (below). The former emits at most one item per cycle.
 
 History and cursors
 -------------------
@@ -156,25 +156,39 @@ first member and a count (kill all) or the member of highest energy, the earlies
 (highest energy).
 
 A cursor that falls 508 entries behind the writer is pushed forward one entry per cycle, so the
-entry under it is never overwritten. The time of the last entry skipped this way is kept, and every
-window of that epoch whose start time ``t0 - D`` is not after it is marked lost, unless the cursor
-had already seen the window's end. The entries left behind by a rewind count as skipped in the same
-way. Their newest entry is not read, so the entry under the rewound cursor stands in for it. A lost
-window gives no delayed event and is counted once, in place of the take-all limit. It is not
+entry under it is never overwritten.
+
+Every group carries the sequence number of its last member (``last_seq``), which the former takes
+from the writer as that member is written. The first entry at or after ``t0 - D`` that the cursor of
+the group's epoch stands on is the window start, and the window is lost when ``last_seq`` minus the
+sequence number of that entry is more than 448. Both distances, for a start under the first and
+under the second entry, are computed from registers, so only a mux follows the time compares. A
+lost window gives no delayed event and is counted once, in place of the take-all limit. It is not
 counted when its prompt group is over the take-all limit.
 
-*Processing*, section Delayed window, loses a window when its start (the first delayed member, or
-for an empty window the first single at or after ``t0 - D``) lies more than 512 singles before the
-opener. A skipped entry at or after ``t0 - D`` means that the start was skipped, so the sorter
-applies that rule to empty and occupied windows alike, with the following band around the limit:
+The former holds its input while the oldest group still waiting for its delayed members, in the
+closed-group queue or being collected, has its last member 48 or more entries behind the writer.
+The flag is registered and a group reaches the head of the queue a cycle after it closes, so the
+writer never runs more than 56 entries past the last member of a waiting group (assertion
+``backlog_work``). This makes the rule of *Fuchu-CDU interface*, section
+Counters, exact:
 
-* A window whose start lies at most 432 singles before the opener is always found, provided the
-  group reaches the history stage before 76 more singles have been written after its opener (the
-  closed-group queue holds four groups).
-* A window whose start lies more than 508 singles before the opener is always lost, because the
-  cursor has been pushed past the start by the time the opener is written.
-* In between, either can happen. A rewind at arming loses only windows whose start lies at least
-  496 singles before the opener.
+* A window that is kept has its start at most 448 entries before its last member, so while its
+  group waits, every entry from the start on lies at most 504 entries behind the writer. None of
+  them is pushed out or overwritten, and the cursor finds the true start.
+* When the start of a window has been pushed out, the cursor stands on the entry after the last one
+  pushed, which was 508 entries behind the writer when it was pushed. If the group was waiting
+  then, its last member lay at most 56 entries behind the writer, so the entry under the cursor lies
+  at least 451 entries before the last member. If the group had not closed, its last member is
+  newer still. Either way the distance measured is over 448 and the window is lost, as it must be.
+* A rewind at arming leaves the cursor 496 entries behind the writer, and every single of the armed
+  epoch is written after the arming. A window of that epoch whose start lies before the rewound
+  cursor therefore measures at least 496 and is lost.
+
+The hold acts only when the history falls behind, for example when the output is stalled for long
+or when each group of a dense stretch has a delayed window as full as its prompt window. It holds
+the input rather than letting a window of a waiting group be overwritten. The overload rates below
+are unchanged by it.
 
 Hold queue and epoch close
 --------------------------
@@ -228,9 +242,10 @@ These cases are not fixed by the specification and are decided here:
   the history walk would wait for singles that have not arrived.
 * The cursor of the armed epoch moves back on the rising edge of ``arm``, so ``arm`` may be a level
   or a one-cycle pulse.
-* Windows that start behind the rewound cursor are counted as lost even when the cursor has not yet
-  been pushed forward. Such a window starts at least 496 singles before its opener, so the rule
-  only acts inside the band or beyond the limit.
+* History loss is measured from the last member of the group and not from its opener. The former
+  cannot hold back an open group, because the watermark that would close it waits on the held
+  input, so the opener of a long group can fall any distance behind the writer. The last member
+  is written before the group closes, and from then on the hold bounds the distance.
 
 Checks
 ------
@@ -238,7 +253,8 @@ Checks
 Assertions in the sorter cover the output epoch order around the close token, valid and payload
 stability on the output and on every internal handshake, a held input valid, every queue against
 overflow, the hold queue holding only new-epoch groups, and each cursor moving forward by at most
-two entries and staying within the ring, including right after a rewind.
+two entries and staying within the ring, including right after a rewind, and the writer staying
+within 56 entries of the last member of every waiting group.
 
 The unit testbench (``dv/unit/coinc``) is a C++ Verilator harness around ``fc_coinc`` with its own
 reference of the prompt and delayed rules. It drives clustered, bursty and Poisson streams in order
@@ -249,15 +265,16 @@ window-edge pairs (gap W and W - 1), triples, groups of 9 and 17, and delayed me
 into the stream with old and new singles interleaved over the 8 ns band, and check the position
 and fields of every token. ``hold_fill`` packs new-epoch openers into the band, and
 ``switch_delay`` rewrites the delay of a tag before each arming, moving D between 47 ns and 1 us.
-Time starts near 2^48 in some tests to cross the wrap. Four tests run the history past its depth.
-For them the reference marks the delayed events of windows in the band as optional, and bounds the
-loss count from below by the windows certainly lost and from above by those plus every window in
-the band. Empty windows follow the same rule as occupied ones. ``reset_traffic`` resets the sorter
+Time starts near 2^48 in some tests to cross the wrap. Five tests run the history past its depth,
+and the reference applies the loss rule exactly, to empty and occupied windows alike.
+``history_edge`` places its windows around the limit and requires windows kept at exactly 448 and
+lost at exactly 449. ``history_stall`` follows a dense block of singles with a second one a delay
+later, so the history falls behind the writer, and requires the input to be held. ``reset_traffic`` resets the sorter
 in mid-traffic and offers an item in the first cycle after the reset. ``arm_wrap`` raises ``arm``
 after exactly 510 singles, so the rewind meets the first wrap of the ring. ``arm_far`` arms one item ahead of
 the token and places 700 singles 4 LSB apart just after the start of the first new-epoch windows
 (D = 1 us), so those windows start behind the rewound cursor and are certainly lost. ``dv/unit/coinc/run.sh`` builds the default build and the
-build without the delayed window (into ``build/coinc`` unless given a folder) and runs 24 tests with
+build without the delayed window (into ``build/coinc`` unless given a folder) and runs 26 tests with
 fixed seeds on each. One test runs alone with ``+test=`` and its name.
 
 The rate was measured on Poisson streams at W = 4 ns and D = 100 ns with no output stall. The two

@@ -307,6 +307,12 @@ module fc_axi_mux
     end
   end
 
+  `FC_COVER(cov_mux_writeback_slverr,
+            bvalid_i && bready_o && bid_i == HistWriteId && bresp_i == 2'b10)
+  `FC_COVER(cov_mux_writeback_decerr,
+            bvalid_i && bready_o && bid_i == HistWriteId && bresp_i == 2'b11)
+  `FC_COVER(cov_mux_fill_slverr, rvalid_i && rready_o && rresp_i == 2'b10)
+  `FC_COVER(cov_mux_fill_decerr, rvalid_i && rready_o && rresp_i == 2'b11)
   `FC_ASSERT_HANDSHAKE(mux_list_aw, list_aw_valid_i, list_aw_ready_o, list_aw_i)
   `FC_ASSERT_HANDSHAKE(mux_list_w, list_w_valid_i, list_w_ready_o, list_w_i)
   `FC_ASSERT_HANDSHAKE(mux_hist_aw, hist_aw_valid_i, hist_aw_ready_o, hist_aw_i)

@@ -405,7 +405,7 @@ module fc_coinc
   `FC_ASSERT(delayed_group_bound, delayed_group_count <= EngineCountW'(EngineDepth))
   `FC_ASSERT(prompt_event_bound, prompt_event_count <= EventCountW'(EventDepth))
   `FC_ASSERT(delayed_event_bound, delayed_event_count <= EventCountW'(EventDepth))
-  `FC_COVER(token_waits, prompt_token && delayed_event_valid && !delayed_token)
-  `FC_COVER(fov_two_rejects, count_fov_reject_o == count_step_t'(2))
+  `FC_COVER(cov_token_waits, prompt_token && delayed_event_valid && !delayed_token)
+  `FC_COVER(cov_fov_two_rejects, count_fov_reject_o == count_step_t'(2))
 
 endmodule

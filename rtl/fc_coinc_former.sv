@@ -251,6 +251,16 @@ module fc_coinc_former
   assign hist_write_o = is_single;
   assign hist_entry_o = '{cal_time: in_i.cal_time, crystal: in_i.crystal, energy: in_i.energy};
 
+  `FC_COVER(cov_window_edge, is_single && open_q && in_i.cal_time == end_q)
+  `FC_COVER(cov_triple_take_all, emit_group && size_q == SizeW'(3) && policy_q == PolicyTakeAll)
+  `FC_COVER(cov_triple_kill_all, emit_group && size_q == SizeW'(3) && policy_q == PolicyKillAll)
+  `FC_COVER(cov_triple_highest,
+            emit_group && size_q == SizeW'(3) && policy_q == PolicyHighestEnergy)
+  `FC_COVER(cov_prompt_over, count_over_o)
+  `FC_COVER(cov_group_two_epochs, is_single && joins && in_i.epoch != epoch_q)
+  `FC_COVER(cov_close_table_swap, emit_close && flags_q.table_swap)
+  `FC_COVER(cov_close_frame, emit_close && flags_q.new_frame)
+  `FC_COVER(cov_close_gate, emit_close && flags_q.gate)
   `FC_ASSERT(former_push_ready, out_valid_o |-> out_ready_i)
   `FC_ASSERT(former_one_token, is_token |-> !pending_q)
   `FC_ASSERT(former_single_order, is_single && open_q |-> !time_before(in_i.cal_time, start_q))

@@ -384,12 +384,22 @@ module fc_coinc_history
   assign count_over_o = finish && work_pairs && take_all && !work_d.delayed_lost &&
       (work_d.delayed_size == SizeOver) && !prompt_over;
 
-  `FC_COVER(history_forced, forced[0] || forced[1])
-  `FC_COVER(history_rewind, rewind[0] || rewind[1])
-  `FC_COVER(history_rewind_wrap, (rewind[0] || rewind[1]) && !filled_q && (head_q >= Restart))
-  `FC_COVER(history_lost, count_lost_o)
-  `FC_COVER(history_backlog, backlog_q)
-  `FC_COVER(history_two_skips, work_advance == 2'd2)
+  `FC_COVER(cov_history_forced, forced[0] || forced[1])
+  `FC_COVER(cov_history_rewind, rewind[0] || rewind[1])
+  `FC_COVER(cov_history_rewind_wrap, (rewind[0] || rewind[1]) && !filled_q && (head_q >= Restart))
+  `FC_COVER(cov_history_lost, count_lost_o)
+  `FC_COVER(cov_history_backlog, backlog_q)
+  `FC_COVER(cov_history_two_skips, work_advance == 2'd2)
+  `FC_COVER(cov_delayed_over, count_over_o)
+  `FC_COVER(
+      cov_delayed_three_take_all,
+      finish && work_pairs && work_d.delayed_size >= SizeW'(3) && work_q.policy == PolicyTakeAll)
+  `FC_COVER(
+      cov_delayed_three_kill_all,
+      finish && work_pairs && work_d.delayed_size >= SizeW'(3) && work_q.policy == PolicyKillAll)
+  `FC_COVER(
+      cov_delayed_three_highest,
+      finish && work_pairs && work_d.delayed_size >= SizeW'(3) && work_q.policy == PolicyHighestEnergy)
   `FC_ASSERT_HANDSHAKE(history_out, out_valid_o, out_ready_i, out_o)
   `FC_ASSERT(cursor_forward0, !rewind[0] |-> (cursor_d[0] - cursor_q[0]) <= SeqW'(2))
   `FC_ASSERT(cursor_forward1, !rewind[1] |-> (cursor_d[1] - cursor_q[1]) <= SeqW'(2))

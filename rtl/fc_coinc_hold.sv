@@ -134,8 +134,8 @@ module fc_coinc_hold
   `FC_ASSERT(hold_no_overflow, hold |-> stored_q < HoldCountW'(HoldDepth))
   `FC_ASSERT(hold_only_new, push |-> pending_q && (in_i.epoch != epoch_q))
   `FC_ASSERT(hold_no_switch_while_pending, in_valid_i && in_i.kind == GroupSwitch |-> !pending_q)
-  `FC_COVER(hold_several, push && (stored_q >= HoldCountW'(4)))
-  `FC_COVER(hold_drain, draining && pop)
+  `FC_COVER(cov_hold_several, push && (stored_q >= HoldCountW'(4)))
+  `FC_COVER(cov_hold_drain, draining && pop)
   `FC_ASSERT_HANDSHAKE(hold_out, out_valid_o, out_ready_i, out_o)
 
 endmodule

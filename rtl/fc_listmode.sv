@@ -575,6 +575,11 @@ module fc_listmode
       (frame_pending || gate_pending);
 `endif
 
+  `FC_COVER(cov_list_full_drop, drop_event && ring_ok_q && ring_full)
+  `FC_COVER(cov_list_marker_waits, marker_blocked)
+  `FC_COVER(cov_list_slverr, response && b_i.resp == 2'b10)
+  `FC_COVER(cov_list_decerr, response && b_i.resp == 2'b11)
+  `FC_COVER(cov_list_marker_lost, response_error && response_info.marker)
   `FC_ASSERT_HANDSHAKE(list_in, in_valid_i, in_ready_o, in_i)
   `FC_ASSERT_HANDSHAKE(list_aw, aw_valid_o, aw_ready_i, aw_o)
   `FC_ASSERT_HANDSHAKE(list_w, w_valid_o, w_ready_i, w_o)

@@ -277,6 +277,33 @@ the token and places 700 singles 4 LSB apart just after the start of the first n
 build without the delayed window (into ``build/coinc`` unless given a folder) and runs 26 tests with
 fixed seeds on each. One test runs alone with ``+test=`` and its name.
 
+Every cover point of the sorter is reached by the unit testbench, read from a build with Verilator
+user coverage over the 26 tests. The switch flags reach the sorter only on its close item, so they
+are covered there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover
+     - case
+   * - ``cov_window_edge``
+     - a single exactly W after the opener
+   * - ``cov_triple_take_all``, ``cov_triple_kill_all``, ``cov_triple_highest``
+     - a prompt group of three under each policy
+   * - ``cov_delayed_three_take_all``, ``cov_delayed_three_kill_all``,
+       ``cov_delayed_three_highest``
+     - a delayed window of three or more under each policy
+   * - ``cov_group_two_epochs``
+     - a group whose members carry different epoch tags
+   * - ``cov_close_table_swap``, ``cov_close_frame``, ``cov_close_gate``
+     - a close item with each switch flag
+   * - ``cov_prompt_over``, ``cov_delayed_over``
+     - take-all prompt and delayed groups over 16
+   * - ``cov_history_lost``, ``cov_history_forced``, ``cov_history_backlog``
+     - a lost window, a cursor pushed forward, the input held for the history
+   * - ``cov_history_rewind``, ``cov_history_rewind_wrap``
+     - a rewind at arming, and one at the first wrap of the ring
+
 The rate was measured on Poisson streams at W = 4 ns and D = 100 ns with no output stall. The two
 overload tests offer one single every cycle whatever its time, so the held-back cycles show the
 sorter's capacity. ``rate_340`` offers each single once the clock has reached its time (one cycle is

@@ -189,3 +189,34 @@ Assertions
      - W taken only from the source at the head of the order queue, per-source pending counts
        match the queue, B IDs are one of the two write IDs, R IDs are below 32, the units are
        ready for every response
+
+Cover points
+------------
+
+The cover points below were read from a top-level testbench build with Verilator user coverage,
+running the named tests on their regression seeds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover
+     - case
+     - reached by
+   * - ``cov_list_full_drop``
+     - an event dropped at a full ring
+     - ``ring_full``
+   * - ``cov_list_marker_waits``
+     - a marker waiting for ring space
+     - ``ring_full``
+   * - ``cov_list_slverr``, ``cov_list_decerr``
+     - a list-mode write answered with SLVERR or DECERR
+     - ``axi_errors``, ``errors_axi``
+   * - ``cov_list_marker_lost``
+     - a marker in a write that failed
+     - ``errors_axi``
+   * - ``cov_mux_fill_slverr``, ``cov_mux_fill_decerr``
+     - a histogram fill answered with SLVERR or DECERR
+     - ``errors_axi``
+   * - ``cov_mux_writeback_slverr``, ``cov_mux_writeback_decerr``
+     - a histogram write-back answered with SLVERR or DECERR
+     - ``errors_axi``

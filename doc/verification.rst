@@ -112,6 +112,17 @@ counterpart in its unit that runs in every simulation.
      - output in time order and never before the output watermark, watermark never falls, a tagged
        single is held once and leaves once unchanged, an output within 8 cycles while every leaf
        has a head or a valid watermark
+   * - ``fc_merge`` with links that join and leave
+     - 2 links, and 4 links to a depth of 24 cycles
+     - output in time order and never before the output watermark, watermark and M never fall,
+       while links join, run and are disabled at any time and a joining link offers M for at least
+       6 cycles (10 with 4 links) before it runs
+   * - ``fc_merge``, M alone
+     - 2 and 4 links
+     - M never falls, with arrivals, blocked links and stall steps free
+   * - ``fc_ingress``
+     - one link, 128-entry FIFO
+     - the floor never falls while the link stays joined, with M rising and the beats free
    * - ``fc_hist_pending``
      - depth 2 and 3
      - an address is found exactly while a write of it is outstanding, entries leave in order with
@@ -121,8 +132,11 @@ counterpart in its unit that runs in every simulation.
      - singles leave in (time, crystal) order, a tagged single is held once and leaves once or is
        dropped
 
-Times in the proofs share one upper part above 2^47 and have 3 or 4 free low bits. The merge proof
-has every link joined and M tied off, so joining, leaving and M are covered by simulation only.
+Times in the ordering proofs share one upper part above 2^47 and have 2 to 4 free low bits. The
+proofs of M and of the floor keep every time within 2^46 of one free time, so the modulo compare is
+never ambiguous. The ingress takes 32 cycles to join, more than the 6 and 10 cycles the join proof
+needs. Each property also runs as a concurrent assertion in the testbenches (``merge_out_order``,
+``merge_latest_monotone``, ``ingress_floor_joined_monotone`` and the join offers of the ingress).
 
 Coverage
 --------

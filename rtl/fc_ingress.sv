@@ -543,4 +543,13 @@ module fc_ingress
   `FC_ASSERT(ingress_accept_above_floor, stat_d.accepted && floor_q.valid |-> !time_before(
                                          check_time_q, floor_q.value))
 
+  // counterparts of the merge proofs
+  `FC_ASSERT(ingress_floor_joined_monotone, joined_o && $past(joined_o) && $past(floor_q.valid)
+                                            |-> floor_q.valid && !time_before(
+                                            floor_q.value, $past(floor_q.value)))
+  `FC_ASSERT(ingress_join_first_offer, state_q == LinkJoin && !$past(state_q == LinkJoin)
+                                       |-> !wmark_o.valid)
+  `FC_ASSERT(ingress_join_offers_latest, state_q == LinkJoin && $past(state_q == LinkJoin)
+                                         |-> wmark_o == $past(latest_i, 2))
+
 endmodule

@@ -13,9 +13,7 @@ constexpr int64_t kLow37 = int64_t(1) << 37;
 constexpr int64_t kLag = int64_t(1) << 36;
 constexpr int64_t kForwardLimit = int64_t(1) << 13;
 constexpr int64_t kCalSlack = 256;
-constexpr size_t kHistory = 512;
-constexpr size_t kHistoryExactBelow = 432;
-constexpr size_t kHistoryExactAbove = 528;
+constexpr size_t kHistoryReach = 448;
 constexpr size_t kTakeAllLimit = 16;
 
 int64_t sign_extend(uint64_t value, int bits) {
@@ -631,13 +629,11 @@ void Model::delayed_events(const std::vector<size_t>& group, const Bank& bank, u
   size_t last = size_t(std::lower_bound(stream_time_.begin(), stream_time_.end(), high) -
                        stream_time_.begin());
 
-  // window start, the first member or else the first single at or after t0 - D
-  size_t distance = first < opener_pos ? opener_pos - first : 0;
-  if (distance >= kHistoryExactBelow && distance <= kHistoryExactAbove) {
-    warnings_.history_near_limit = true;
-    ++warnings_.history_ambiguous;
-  }
-  if (distance > kHistory) {
+  // window start, the first member or else the first single at or after t0 - D, counted back
+  // from the last member of the prompt group
+  size_t last_member = group.back();
+  size_t distance = first < last_member ? last_member - first : 0;
+  if (distance > kHistoryReach) {
     ++counters_.global[kCntHistoryLost];
     return;
   }

@@ -724,12 +724,12 @@ void test_calibration() {
   EXPECT_EQ(scan.count(kCntEnergyWindow), 1);
 }
 
-// delayed history of 512 singles, counted once per window. Every window starts at the first
-// single, so filler i sits i + 1 singles after the start of its own empty window and the opener
-// fillers + 1 after its member.
+// delayed history loss, counted once per window when its start lies more than 448 singles before
+// the last member of its prompt group. Every window starts at the first single, so filler i sits
+// i + 1 singles after the start of its own empty window and the opener fillers + 1 after its member.
 
 void test_history() {
-  for (unsigned fillers : {400u, 450u, 600u}) {
+  for (unsigned fillers : {400u, 447u, 448u, 450u, 600u}) {
     Bank bank = open_bank(kTakeAll);
     bank.window = 64;
     bank.delay = 64000;
@@ -741,22 +741,17 @@ void test_history() {
     scan.single(0, 0, 0, t0);
     scan.end(t0 + 20000 * kNs);
 
-    // fillers beyond 512 lose their empty windows, and the band 432 to 528 is not exact
-    unsigned lost_fillers = fillers > 512 ? fillers - 512 : 0;
-    bool opener_lost = fillers + 1 > 512;
-    size_t ambiguous = 0;
-    for (unsigned distance = 1; distance <= fillers + 1; ++distance)
-      ambiguous += distance >= 432 && distance <= 528;
+    unsigned lost_fillers = fillers > 448 ? fillers - 448 : 0;
+    bool opener_lost = fillers + 1 > 448;
     EXPECT_EQ(scan.count(kCntHistoryLost), lost_fillers + (opener_lost ? 1 : 0));
     EXPECT_EQ(scan.count(kCntDelayeds), opener_lost ? 0 : 1);
     EXPECT_EQ(scan.count(kCntPrompts), 0);
-    EXPECT_EQ(scan.model.warnings().history_ambiguous, ambiguous);
-    EXPECT_EQ(scan.model.warnings().history_near_limit, fillers >= 431);
+    EXPECT_TRUE(scan.model.warnings().clean());
   }
 }
 
 // one window far from its start among windows that start close by. A burst of singles inside
-// one prompt window opens only one window, so the opener's distance jumps past the band.
+// one prompt window is one group, whose last member lies far from the start of its own window.
 
 struct BurstScan {
   std::unique_ptr<Scan> scan;
@@ -789,18 +784,17 @@ struct BurstScan {
 };
 
 void test_history_start() {
-  // one member: lost past 512, flagged from 432 to 528
+  // one member at position 0, the burst at 1 to burst and the opener after it. The burst
+  // group's own empty window starts at position 0 too, and a take-all burst is discarded.
   for (unsigned policy : {kTakeAll, kKillAll, kHighestEnergy}) {
-    for (unsigned burst : {400u, 450u, 511u, 512u, 600u}) {
+    for (unsigned burst : {400u, 447u, 448u, 450u, 512u, 600u}) {
       BurstScan run(policy, 1, burst, false);
-      size_t distance = burst + 1;
-      bool lost = distance > 512;
-      bool ambiguous = distance >= 432 && distance <= 528;
-      EXPECT_EQ(run.count(kCntHistoryLost), lost ? 1 : 0);
-      EXPECT_EQ(run.count(kCntDelayeds), lost ? 0 : 1);
+      bool opener_lost = burst + 1 > 448;
+      bool burst_lost = policy != kTakeAll && burst > 448;
+      EXPECT_EQ(run.count(kCntHistoryLost), (opener_lost ? 1 : 0) + (burst_lost ? 1 : 0));
+      EXPECT_EQ(run.count(kCntDelayeds), opener_lost ? 0 : 1);
       EXPECT_EQ(run.count(kCntDelayedOver), 0);
-      EXPECT_EQ(run.warnings().history_near_limit, ambiguous);
-      EXPECT_EQ(run.warnings().history_ambiguous, ambiguous ? 1u : 0u);
+      EXPECT_TRUE(run.warnings().clean());
 
       // the burst is one prompt group: take all discards it, highest energy keeps one pair
       EXPECT_EQ(run.count(kCntPromptOver), policy == kTakeAll ? 1 : 0);
@@ -812,10 +806,8 @@ void test_history_start() {
   // an empty window starts at the first single at or after t0 - D
   for (unsigned burst : {400u, 500u, 600u}) {
     BurstScan run(kKillAll, 0, burst, true);
-    size_t distance = burst + 1;
-    EXPECT_EQ(run.count(kCntHistoryLost), distance > 512 ? 1 : 0);
+    EXPECT_EQ(run.count(kCntHistoryLost), (burst + 1 > 448 ? 1 : 0) + (burst > 448 ? 1 : 0));
     EXPECT_EQ(run.count(kCntDelayeds), 0);
-    EXPECT_EQ(run.warnings().history_ambiguous, (distance >= 432 && distance <= 528) ? 1u : 0u);
   }
 
   // a lost window of 17 members is counted as lost, never as a take-all overflow. The 17
@@ -836,14 +828,34 @@ void test_history_start() {
     EXPECT_TRUE(run.warnings().clean());
   }
 
-  // kill all and highest energy keep no size limit, so 17 members lost count the same
+  // kill all and highest energy keep no size limit, so 17 members lost count the same. The
+  // burst group of 600 loses its own window as well.
   for (unsigned policy : {kKillAll, kHighestEnergy}) {
     BurstScan run(policy, 17, 600, false);
-    EXPECT_EQ(run.count(kCntHistoryLost), 1);
+    EXPECT_EQ(run.count(kCntHistoryLost), 2);
     EXPECT_EQ(run.count(kCntDelayeds), 0);
     BurstScan kept(policy, 17, 300, false);
     EXPECT_EQ(kept.count(kCntHistoryLost), 0);
     EXPECT_EQ(kept.count(kCntDelayeds), policy == kHighestEnergy ? 1 : 0);
+  }
+
+  // a prompt pair whose opener lies 448 singles after the start and whose second member lies
+  // 449 after it is lost, because the distance counts to the last member
+  for (unsigned fillers : {446u, 447u}) {
+    Bank bank = open_bank(kTakeAll);
+    bank.window = 64;
+    bank.delay = 64000;
+    Scan scan(bank);
+    uint64_t t0 = kStart + 3000 * kNs;
+    scan.single(1, 0, 0, t0 - 64000);
+    for (unsigned i = 0; i < fillers; ++i) scan.single(2 + i % 8, 0, i % 16, t0 - 64000 + 100 * (i + 1));
+    scan.single(0, 0, 0, t0);
+    scan.single(16, 0, 0, t0 + 20);
+    scan.end(t0 + 20000 * kNs);
+    bool pair_lost = fillers + 2 > 448;
+    EXPECT_EQ(scan.count(kCntHistoryLost), (fillers > 448 ? fillers - 448 : 0) + (pair_lost ? 1 : 0));
+    EXPECT_EQ(scan.count(kCntPrompts), 1);
+    EXPECT_EQ(scan.count(kCntDelayeds), pair_lost ? 0 : 1);
   }
 }
 

@@ -4,6 +4,11 @@
 
 #include "fc_cdu_regs.h"
 
+// the header of an older register map has no cancel register
+#ifndef FC_CDU_SWITCH_CANCEL
+#define FC_CDU_SWITCH_CANCEL 0x03cu
+#endif
+
 namespace regs {
 
 constexpr uint16_t kId = FC_CDU_ID;
@@ -19,6 +24,7 @@ constexpr uint16_t kSwitchNumber = FC_CDU_SWITCH_NUMBER;
 constexpr uint16_t kSwitchArm = FC_CDU_SWITCH_ARM;
 constexpr uint16_t kCutTimeLo = FC_CDU_CUT_TIME_LO;
 constexpr uint16_t kCutTimeHi = FC_CDU_CUT_TIME_HI;
+constexpr uint16_t kSwitchCancel = FC_CDU_SWITCH_CANCEL;
 constexpr uint16_t kRingBaseLo = FC_CDU_RING_BASE_LO;
 constexpr uint16_t kRingBaseHi = FC_CDU_RING_BASE_HI;
 constexpr uint16_t kRingSize = FC_CDU_RING_SIZE;

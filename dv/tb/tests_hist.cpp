@@ -316,26 +316,73 @@ void check_buffers(Bench& bench, const std::map<uint64_t, uint16_t>& untouched =
   }
 }
 
+template <typename... Values>
+std::string format(const char* pattern, Values... values) {
+  char text[240];
+  std::snprintf(text, sizeof text, pattern, values...);
+  return text;
+}
+
 // bus activity sampled after every clock edge. The AR pins after an edge need not show the
-// request taken at it, so fills are told apart by the line data they return.
+// request taken at it, so fills are told apart by the line data they return. Requests taken are
+// counted from the valid of the cycle before and the ready of the memory at the edge.
 struct PortWatch {
   uint64_t reads_seen = 0;
+  uint64_t writes_seen = 0;
   std::vector<Line> fill_data;
   uint64_t arvalid_cycles = 0;
   uint64_t hist_aw_cycles = 0;
 
+  bool last_arvalid = false;
+  bool last_hist_aw = false;
+  uint64_t fills_issued = 0;
+  uint64_t hist_writes_issued = 0;
+  uint64_t hist_writes_answered = 0;
+  uint64_t most_fills = 0;
+  uint64_t most_hist_writes = 0;
+
+  // responses by channel (0 fill, 1 histogram write, 2 list-mode write) and resp
+  uint64_t responses[3][4] = {};
+
   void sample(Bench& bench) {
     Vfc_cdu* top = bench.h.top();
-    if (bench.h.memory.read_count != reads_seen) {
-      fill_data.push_back(bench.h.memory.out.rdata);
-      reads_seen = bench.h.memory.read_count;
+    const AxiMemory& memory = bench.h.memory;
+    if (last_arvalid && memory.out.arready) fills_issued++;
+    if (last_hist_aw && memory.out.awready) hist_writes_issued++;
+    if (memory.read_count != reads_seen) {
+      fill_data.push_back(memory.out.rdata);
+      responses[0][memory.out.rresp & 3]++;
+      reads_seen = memory.read_count;
+    }
+    if (memory.write_count != writes_seen) {
+      bool hist = memory.out.bid == kHistWriteId;
+      responses[hist ? 1 : 2][memory.out.bresp & 3]++;
+      hist_writes_answered += hist;
+      writes_seen = memory.write_count;
+    }
+    if (fills_issued >= reads_seen) most_fills = std::max(most_fills, fills_issued - reads_seen);
+    if (hist_writes_issued >= hist_writes_answered) {
+      most_hist_writes = std::max(most_hist_writes, hist_writes_issued - hist_writes_answered);
     }
     arvalid_cycles += top->axi_arvalid_o;
     hist_aw_cycles += top->axi_awvalid_o && top->axi_awid_o == kHistWriteId;
+    last_arvalid = top->axi_arvalid_o;
+    last_hist_aw = top->axi_awvalid_o && top->axi_awid_o == kHistWriteId;
   }
 
   unsigned fills_returning(const Line& data) const {
     return static_cast<unsigned>(std::count(fill_data.begin(), fill_data.end(), data));
+  }
+
+  // every request counted was answered, which shows that the counting saw every edge
+  void check_balanced() const {
+    if (fills_issued != reads_seen || hist_writes_issued != hist_writes_answered) {
+      fail(format("port watch counted %llu fills and %llu histogram writes taken, %llu and %llu answered",
+                  static_cast<unsigned long long>(fills_issued),
+                  static_cast<unsigned long long>(hist_writes_issued),
+                  static_cast<unsigned long long>(reads_seen),
+                  static_cast<unsigned long long>(hist_writes_answered)));
+    }
   }
 };
 
@@ -386,13 +433,6 @@ bool wait_for(Bench& bench, uint64_t limit, const std::function<bool()>& done) {
 uint64_t read_error_addr(Bench& bench) {
   return bench.apb.read(regs::kErrorAddrLo) |
          (static_cast<uint64_t>(bench.apb.read(regs::kErrorAddrHi) & 0xFF) << 32);
-}
-
-template <typename... Values>
-std::string format(const char* pattern, Values... values) {
-  char text[240];
-  std::snprintf(text, sizeof text, pattern, values...);
-  return text;
 }
 
 // totals
@@ -769,6 +809,240 @@ std::string test_hist_fill_error(const TestArgs& args) { return run_error_test(a
 
 std::string test_hist_writeback_error(const TestArgs& args) { return run_error_test(args, false); }
 
+// 32 new lines at once, then 32 write-backs at once
+
+std::string test_hist_fill_limit(const TestArgs& args) {
+  const uint32_t mask = 1u << 0 | 1u << 16;
+  Bench bench(args.seed, 2);
+  bench.generator.realistic_calibration = false;
+  bench.start();
+  bench.h.memory.latency = 400;
+  auto& generator = bench.generator;
+  auto& rng = generator.rng();
+
+  // prompts only, so that every pair adds to one line of its own
+  fc::Bank bank = hist_bank(kBufferA, kDelayedA);
+  bank.control = 0x100 | 0x400 | fc::kTakeAll;
+
+  // 32 crystal pairs on 32 different lines, found one trial at a time
+  std::vector<CrystalPair> pairs;
+  std::set<uint64_t> lines;
+  for (int tries = 0; pairs.size() < 32 && tries < 400; tries++) {
+    CrystalPair pair = random_pair(rng, {0, 16});
+    std::vector<ScanSingle> trial;
+    add_pair(generator, trial, pair, 0, 0);
+    auto touched = trial_hist(bench, trial, bank, mask);
+    if (touched.size() != 1 || lines.count(touched.begin()->first & kLineMask)) continue;
+    lines.insert(touched.begin()->first & kLineMask);
+    pairs.push_back(pair);
+  }
+  if (pairs.size() < 32) fail("no 32 crystal pairs on distinct lines");
+
+  // each line twice within 520 ns, while its fill is away, then once more 6 us later. Pairs
+  // 8 ns apart with |dt| up to 100 LSB never share a window.
+  std::vector<ScanSingle> singles;
+  std::uniform_int_distribution<int64_t> dt(-100, 100);
+  int64_t t = 0;
+  for (int round = 0; round < 3; round++) {
+    if (round == 2) t += 6 * kUs;
+    for (const CrystalPair& pair : pairs) {
+      add_pair(generator, singles, pair, t, dt(rng));
+      t += 8 * kNs;
+    }
+  }
+  sort_by_raw(singles);
+
+  configure(bench, bank, singles);
+  bench.set_skews(0);
+  bench.h.links[16].skew = 150 * kNs;
+  bench.set_link_enable(mask);
+  shift_times(singles, bench.scan_start());
+  bench.queue(singles);
+
+  PortWatch watch;
+  stop_polling(bench);
+  drain(bench, &watch);
+  CheckOptions options;
+  options.latency_target = false;
+  bench.check(options);
+  check_buffers(bench);
+  watch.check_balanced();
+
+  // the fill limit is reached and kept, and the pending-write list fills without overflowing
+  if (watch.most_fills != 24) {
+    fail(format("at most %llu fills were in flight, expected exactly 24",
+                static_cast<unsigned long long>(watch.most_fills)));
+  }
+  if (watch.most_hist_writes != 32) {
+    fail(format("at most %llu histogram writes were outstanding, expected exactly 32",
+                static_cast<unsigned long long>(watch.most_hist_writes)));
+  }
+  if (bench.h.memory.read_count != 32) {
+    fail(format("%llu fills for 32 lines that stay resident",
+                static_cast<unsigned long long>(bench.h.memory.read_count)));
+  }
+  return bench.summary + " lines=32 fills in flight max 24, histogram writes outstanding max 32";
+}
+
+// SLVERR and DECERR on fills, on histogram write-backs and on list-mode writes in one run
+
+std::string test_hist_error_kinds(const TestArgs& args) {
+  const uint32_t mask = spread_mask(8);
+  Bench bench(args.seed, 8);
+  bench.generator.realistic_calibration = false;
+  bench.start();
+  auto& generator = bench.generator;
+  auto& rng = generator.rng();
+
+  std::vector<int> links = links_of(mask);
+  std::vector<CrystalPair> pool;
+  for (int i = 0; i < 24; i++) pool.push_back(random_pair(rng, links));
+  std::vector<ScanSingle> singles;
+  std::uniform_int_distribution<int64_t> gap(15 * kNs, 90 * kNs);
+  std::uniform_int_distribution<int64_t> dt(-190, 190);
+  for (int64_t t = 0; t < 16 * kUs; t += gap(rng)) {
+    add_pair(generator, singles, pool[rng() % pool.size()], t, dt(rng));
+  }
+  sort_by_raw(singles);
+
+  // list mode takes prompts only, so that its records have one order
+  fc::Bank first = hist_bank(kBufferA, kDelayedA);
+  first.control = 0x100 | kControlHist | fc::kTakeAll;
+  first.tof_bins = 4;
+  first.tof_recip = 65536 / 100;
+  fc::Bank second = hist_bank(kBufferB, kDelayedB);
+  second.control = first.control;
+  configure(bench, first, singles);
+  bench.write_shadow_bank(second);
+  bench.set_skews(600 * kNs);
+  bench.set_link_enable(mask);
+  int64_t start = bench.scan_start();
+  shift_times(singles, start);
+  uint64_t cut = static_cast<uint64_t>(start + 8 * kUs) & kTimeMask;
+
+  // the eight busiest lines fail, on fills or on writes, with SLVERR or DECERR in turn
+  auto touched = trial_hist(bench, singles, first, mask, {{cut, second}});
+  std::map<uint64_t, uint64_t> line_hits;
+  for (const auto& [addr, value] : touched) line_hits[addr & kLineMask] += value;
+  std::vector<std::pair<uint64_t, uint64_t>> busiest;
+  for (const auto& [line, count] : line_hits) busiest.push_back({count, line});
+  std::sort(busiest.rbegin(), busiest.rend());
+  if (busiest.size() < 8 || busiest[7].first < 3) fail("fewer than eight busy lines to fail");
+  std::set<uint64_t> failing;
+  for (size_t i = 0; i < 8; i++) {
+    uint64_t line = busiest[i].second;
+    bool on_fill = i % 4 < 2;
+    uint8_t resp = i % 2 ? kDecerr : kSlverr;
+    bench.h.memory.error_ranges.push_back({line, line + 32, resp, !on_fill, on_fill});
+    failing.insert(line);
+  }
+  std::map<uint64_t, uint16_t> initial;
+  for (uint64_t line : failing) {
+    for (uint64_t counter = line; counter < line + 32; counter += 2) {
+      initial[counter] = static_cast<uint16_t>(100 + rng() % 5000);
+      bench.preset_hist(counter, initial[counter]);
+    }
+  }
+
+  // two ring beats fail, one with each response
+  const uint64_t slverr_beat = kRingBase + 32 * 5, decerr_beat = kRingBase + 32 * 21;
+  bench.h.memory.error_ranges.push_back({slverr_beat, slverr_beat + 32, kSlverr, true, false});
+  bench.h.memory.error_ranges.push_back({decerr_beat, decerr_beat + 32, kDecerr, true, false});
+
+  bench.arm_switch(cut, regs::kArmNewFrame | regs::kArmGate, 3);
+  bench.queue(singles);
+  PortWatch watch;
+  stop_polling(bench);
+  drain(bench, &watch);
+  watch.check_balanced();
+  if (bench.apb.read(regs::kStatus) & regs::kStatusBusy) fail("frame switch never completed");
+
+  // every increment to a failing line is lost, and failed writes are left out of the latency
+  bench.model->finish();
+  uint64_t lost = 0;
+  for (const fc::Event& event : bench.model->events()) {
+    lost += event.reject == fc::Reject::kNone && event.to_hist &&
+            failing.count(event.hist_addr & kLineMask);
+  }
+  for (uint64_t line : failing) {
+    for (uint64_t counter = line; counter < line + 32; counter += 2) {
+      bench.h.memory.counter_writes.erase(counter);
+    }
+  }
+
+  // records on failed beats are published but not in memory, the others are in order
+  const auto& expected = bench.model->records();
+  const auto& records = bench.reader.records;
+  if (records.size() != expected.size()) {
+    fail(format("%zu records published, expected %zu", records.size(), expected.size()));
+  }
+  uint32_t lost_records = 0;
+  bool lost_marker = false;
+  for (size_t i = 0; i < records.size(); i++) {
+    if (records[i].write_error) {
+      if (expected[i].kind >= fc::kRecFrame) {
+        lost_marker = true;
+      } else {
+        lost_records++;
+      }
+      continue;
+    }
+    if ((records[i].data & ~(uint64_t{1} << 61)) != expected[i].word) {
+      fail("record " + std::to_string(i) + " is " + fc::record_string(records[i].data) +
+           ", expected " + fc::record_string(expected[i].word));
+    }
+  }
+
+  CheckOptions options;
+  options.hist = false;
+  options.records = false;
+  const auto errors = static_cast<uint32_t>(bench.h.memory.error_responses);
+  options.extra_counters = {{fc::kCntRecordsDrop, 0},
+                            {fc::kCntRecordsLost, lost_records},
+                            {fc::kCntHistLost, static_cast<uint32_t>(lost)},
+                            {fc::kCntAxiError, errors}};
+  bench.check(options);
+  std::map<uint64_t, uint16_t> wanted;
+  for (const auto& [addr, value] : bench.model->hist()) {
+    if (!failing.count(addr & kLineMask)) wanted[addr] = value;
+  }
+  for (const auto& [addr, value] : initial) wanted[addr] = value;
+  for (uint64_t base : {kBufferA, kBufferB, kDelayedA, kDelayedB}) {
+    std::string report =
+        compare_image(capture(bench.h.memory, base, kRegion), wanted, base, kRegion, "histogram");
+    if (!report.empty()) fail(report);
+  }
+
+  // each channel saw both error responses, and the interrupts follow them
+  const char* channel[] = {"fill", "histogram write", "list-mode write"};
+  uint64_t seen = 0;
+  for (int c = 0; c < 3; c++) {
+    for (int resp : {kSlverr, kDecerr}) {
+      if (!watch.responses[c][resp]) {
+        fail(format("no %s answered with %s", channel[c], resp == kSlverr ? "SLVERR" : "DECERR"));
+      }
+      seen += watch.responses[c][resp];
+    }
+  }
+  if (seen != bench.h.memory.error_responses) fail("error responses seen and made differ");
+  uint32_t raw = bench.apb.read(regs::kIrqRaw);
+  if (!(raw & (1u << regs::kIrqAxiError))) fail("AXI error not raised");
+  if (((raw >> regs::kIrqMarkerLost) & 1) != (lost_marker ? 1u : 0u)) {
+    fail(lost_marker ? "marker lost not raised" : "marker lost raised with every marker written");
+  }
+  if (!lost || !lost_records) fail("no increment or record met a failing address");
+  return bench.summary +
+         format(" errors fill %llu/%llu write-back %llu/%llu list %llu/%llu (SLVERR/DECERR), lost "
+                "increments %llu records %u",
+                static_cast<unsigned long long>(watch.responses[0][kSlverr]),
+                static_cast<unsigned long long>(watch.responses[0][kDecerr]),
+                static_cast<unsigned long long>(watch.responses[1][kSlverr]),
+                static_cast<unsigned long long>(watch.responses[1][kDecerr]),
+                static_cast<unsigned long long>(watch.responses[2][kSlverr]),
+                static_cast<unsigned long long>(watch.responses[2][kDecerr]),
+                static_cast<unsigned long long>(lost), lost_records);
+}
+
 // rate and latency of random increments
 
 struct RateRun {
@@ -1050,4 +1324,6 @@ void add_hist_tests(std::map<std::string, TestBody>& registry) {
   registry["hist_latency"] = test_hist_latency;
   registry["hist_reuse"] = test_hist_reuse;
   registry["hist_off"] = test_hist_off;
+  registry["hist_fill_limit"] = test_hist_fill_limit;
+  registry["hist_error_kinds"] = test_hist_error_kinds;
 }

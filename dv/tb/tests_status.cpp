@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <cstdint>
 #include <cstdio>
 #include <functional>
 #include <map>
@@ -639,6 +640,137 @@ std::string test_errors_pipeline(const TestArgs& args) {
   return summary;
 }
 
+// triples in the prompt and the delayed window under each policy
+
+struct TripleCase {
+  std::vector<int64_t> prompt;   // from the opener
+  std::vector<int64_t> delayed;  // from t0 - D
+  std::vector<uint32_t> prompt_energy;
+  std::vector<uint32_t> delayed_energy;
+};
+
+using CrystalPairs = std::multiset<std::pair<uint32_t, uint32_t>>;
+
+std::pair<uint32_t, uint32_t> unordered(uint32_t a, uint32_t b) { return {std::min(a, b), std::max(a, b)}; }
+
+// the index of the highest energy, the earlier one of equal energies
+size_t highest(const std::vector<uint32_t>& energy, size_t skip = SIZE_MAX) {
+  size_t best = SIZE_MAX;
+  for (size_t i = 0; i < energy.size(); i++) {
+    if (i != skip && (best == SIZE_MAX || energy[i] > energy[best])) best = i;
+  }
+  return best;
+}
+
+CrystalPairs expected_prompts(unsigned policy, const std::vector<uint32_t>& crystals,
+                              const std::vector<uint32_t>& energy) {
+  CrystalPairs pairs;
+  if (crystals.size() == 2 || (crystals.size() > 2 && policy == fc::kTakeAll)) {
+    for (size_t i = 0; i < crystals.size(); i++)
+      for (size_t j = i + 1; j < crystals.size(); j++) pairs.insert(unordered(crystals[i], crystals[j]));
+  } else if (crystals.size() > 2 && policy == fc::kHighestEnergy) {
+    size_t first = highest(energy);
+    pairs.insert(unordered(crystals[first], crystals[highest(energy, first)]));
+  }
+  return pairs;
+}
+
+CrystalPairs expected_delayeds(unsigned policy, const TripleCase& c, const std::vector<uint32_t>& prompt,
+                               const std::vector<uint32_t>& delayed) {
+  CrystalPairs pairs;
+  if (delayed.empty()) return pairs;
+  if (policy == fc::kKillAll) {
+    if (delayed.size() == 1) pairs.insert(unordered(prompt[0], delayed[0]));
+  } else if (policy == fc::kHighestEnergy) {
+    pairs.insert(unordered(prompt[0], delayed[highest(c.delayed_energy)]));
+  } else {
+    for (size_t d = 0; d < delayed.size(); d++) {
+      pairs.insert(unordered(prompt[0], delayed[d]));
+      for (size_t m = 1; m < prompt.size(); m++) {
+        if (c.prompt[m] < c.delayed[d]) pairs.insert(unordered(prompt[m], delayed[d]));
+      }
+    }
+  }
+  return pairs;
+}
+
+std::string test_triples(const TestArgs& args) {
+  const TripleCase cases[] = {
+      {{0}, {10, 60, 120}, {2044}, {2000, 2240, 2120}},
+      {{0, 100}, {20, 90, 200}, {2044, 2010}, {2160, 2080, 2160}},
+      {{0, 50, 150}, {30, 120, 240}, {2100, 2250, 2180}, {2020, 1990, 2300}},
+      {{0, 70, 200}, {0, 128, 255}, {2200, 2200, 2100}, {2400, 2400, 2400}},
+      {{0, 40, 80}, {}, {1990, 2080, 2080}, {}},
+      {{0, 30}, {5}, {2044, 2044}, {2044}},
+  };
+  std::string summary;
+  for (unsigned policy : {fc::kTakeAll, fc::kKillAll, fc::kHighestEnergy}) {
+    Bench bench(args.seed + 7 * policy, 16);
+    Build build = begin(bench);
+    set_globals(bench, build, 128000);
+    fc::Bank bank = list_bank(policy);
+    const int64_t delay = bank.delay;
+    const int64_t window = bank.window;
+    for (auto& link : bench.h.links) link.skew = (link.link % 4) * 100 * kNs;
+
+    // every case 3 us apart, each single on a link of its own
+    const Plan timing = plan(bench);
+    std::vector<ScanSingle> singles;
+    std::vector<std::vector<uint32_t>> prompt_crystals, delayed_crystals;
+    int64_t t0 = timing.base + 2 * kUs;
+    int n = 0;
+    for (const TripleCase& c : cases) {
+      std::vector<uint32_t> prompt, delayed;
+      for (size_t i = 0; i < c.delayed.size(); i++, n++) {
+        if (c.delayed[i] < 0 || c.delayed[i] >= window) fail("delayed member outside the window");
+        singles.push_back(single_at(n % 32, local_index(5 + n % 50, n % 16), t0 - delay + c.delayed[i],
+                                    c.delayed_energy[i]));
+        delayed.push_back(singles.back().crystal());
+      }
+      for (size_t i = 0; i < c.prompt.size(); i++, n++) {
+        singles.push_back(single_at(n % 32, local_index(5 + n % 50, n % 16), t0 + c.prompt[i], c.prompt_energy[i]));
+        prompt.push_back(singles.back().crystal());
+      }
+      prompt_crystals.push_back(prompt);
+      delayed_crystals.push_back(delayed);
+      t0 += 3 * kUs;
+    }
+    std::stable_sort(singles.begin(), singles.end(),
+                     [](const ScanSingle& a, const ScanSingle& b) { return a.raw_time < b.raw_time; });
+    bench.write_active_bank(bank);
+    Table table;
+    add_entries(table, singles);
+    load_table(bench, table);
+    bench.setup_ring(kRingBase, kRingSize);
+    bench.apb.write(regs::kIrqEnable, 0xFF);
+    rewind(bench, timing);
+    bench.set_link_enable(0xFFFFFFFFu);
+    std::vector<Beat> beats;
+    for (const auto& single : singles) beats.push_back(beat_of(single));
+    send(bench, beats);
+    bench.drain();
+    bench.check();
+
+    // the model against the rules worked out here, opener by opener
+    const fc::Model& model = *bench.model;
+    for (size_t k = 0; k < std::size(cases); k++) {
+      CrystalPairs prompts, delayeds;
+      for (const fc::Event& event : model.events()) {
+        if (model.singles()[event.opener].crystal != prompt_crystals[k][0]) continue;
+        (event.delayed ? delayeds : prompts).insert(unordered(event.crystal_a, event.crystal_b));
+      }
+      if (prompts != expected_prompts(policy, prompt_crystals[k], cases[k].prompt_energy) ||
+          delayeds != expected_delayeds(policy, cases[k], prompt_crystals[k], delayed_crystals[k])) {
+        fail("policy " + std::to_string(policy) + " case " + std::to_string(k) +
+             ": the model gives other events than the policy rules");
+      }
+    }
+    summary += " policy " + std::to_string(policy) + ": prompts=" + std::to_string(bench.last_global[fc::kCntPrompts]) +
+               " delayeds=" + std::to_string(bench.last_global[fc::kCntDelayeds]);
+  }
+  return summary;
+}
+
 // AXI error responses
 
 std::string test_errors_axi(const TestArgs& args) {
@@ -1130,19 +1262,28 @@ std::string test_csr_access(const TestArgs& args) {
   apb.read(regs::kTableDataHi);
   expect(apb.read(regs::kTableAddr), 0, "TABLE_ADDR wrap in the inactive bank");
 
-  // a link enabled: the active bank and the active table refuse, the shadow accepts
+  // a link enabled: the active bank refuses, the shadow and both table banks accept
   apb.write(regs::kLinkEnable, 1u << 3);
   apb.write_refused(regs::kActiveBank + regs::kBankWindow, 320);
   expect(apb.read(regs::kActiveBank + regs::kBankWindow), 300, "active WINDOW after a refused write");
   apb.write(regs::kShadowBank + regs::kBankWindow, 320);
   apb.write(regs::kTableAddr, 0x8000 | 200);
-  apb.write_refused(regs::kTableDataHi, 1);
-  if (!apb.transfer(false, regs::kTableDataLo, 0).error) fail("active table read accepted with a link enabled");
-  expect(apb.read(regs::kTableAddr), 0x8000 | 200, "TABLE_ADDR after refused accesses");
+  apb.write(regs::kTableDataLo, 0x01020304);
+  apb.write(regs::kTableDataHi, 0x00050607);
+  expect(apb.read(regs::kTableAddr), 0x8000 | 201, "TABLE_ADDR after an active entry write");
+  apb.write(regs::kTableAddr, 0x8000 | 200);
+  uint32_t active_low = apb.read(regs::kTableDataLo);
+  uint32_t active_high = apb.read(regs::kTableDataHi);
+  expect(uint64_t{active_high} << 32 | active_low, 0x0005060701020304ull, "active entry 200 with a link enabled");
   apb.write(regs::kTableAddr, 200);
   apb.write(regs::kTableDataLo, 5);
   apb.write(regs::kTableDataHi, 6);
   apb.write(regs::kLinkEnable, 0);
+
+  // write-only registers read as zero
+  for (uint16_t addr : {regs::kSwitchArm, regs::kSwitchCancel, regs::kSnapshot}) {
+    expect(apb.transfer(false, addr, 0).data, 0, "read of write-only " + hex(addr));
+  }
 
   // an armed switch that cannot fire without traffic: busy refusals, then reset cancels it
   apb.write(regs::kSwitchTimeLo, 0x1000);
@@ -1470,6 +1611,155 @@ std::string test_table_readback(const TestArgs& args) {
   return "ring registers and " + std::to_string(table.size()) + " table entries read back";
 }
 
+// active table bank written and read while every link runs at 340 Mcps
+
+struct TimedAccess {
+  ApbResult result;
+  unsigned waited;
+};
+
+// one APB access, with the cycles its access phase held pready low
+TimedAccess timed_transfer(Bench& bench, bool write, uint16_t addr, uint32_t data) {
+  Harness& h = bench.h;
+  h.apb_sel = true;
+  h.apb_enable = false;
+  h.apb_write = write;
+  h.apb_addr = addr;
+  h.apb_wdata = write ? data : 0;
+  h.apb_strb = write ? 0xF : 0;
+  h.step();
+  h.apb_enable = true;
+  unsigned waited = 0;
+  for (h.step(); !h.apb_done; h.step()) {
+    if (++waited > 64) fail("APB access to " + hex(addr) + " got no pready for 64 cycles");
+  }
+  h.apb_sel = false;
+  h.apb_enable = false;
+  bench.apb.transfers++;
+  return {{h.apb_rdata, h.apb_error}, waited};
+}
+
+std::string test_table_active(const TestArgs& args) {
+  Bench bench(args.seed, 32);
+  bench.start();
+  const uint32_t mask = 0xFFFFFFFFu;
+  const double duration_us = 16;
+  auto singles = bench.generator.generate(scan_config(362, duration_us, mask), 0);
+  if (singles.size() < 340 * duration_us) fail("scan rate below 340 Mcps");
+  bench.set_globals(128000, 64, 43);
+  bench.write_active_bank(list_bank());
+  bench.load_table(singles);
+  bench.setup_ring(kRingBase, kRingSize);
+  bench.apb.write(regs::kIrqEnable, 0xFF);
+  bench.set_skews(1900 * kNs);
+  bench.set_link_enable(mask);
+  const int64_t start = bench.scan_start();
+  shift_times(singles, start);
+
+  // crystals first seen 12 us into the scan get new entries, crystals seen early get their own
+  // entry again, and crystals of no single get arbitrary words
+  std::map<uint32_t, int64_t> first_seen;
+  for (const auto& single : singles) first_seen.emplace(single.crystal(), single.raw_time);
+  std::vector<uint32_t> late, busy, unused;
+  auto& rng = bench.generator.rng();
+  for (const auto& [crystal, time] : first_seen) {
+    if (time >= start + 12 * kUs && late.size() < 60 && rng() % 4 == 0) late.push_back(crystal);
+    if (time >= start + 1500 * kNs && time < start + 6 * kUs && busy.size() < 60 && rng() % 8 == 0) {
+      busy.push_back(crystal);
+    }
+  }
+  while (unused.size() < 60) {
+    uint32_t crystal = static_cast<uint32_t>(rng() % (32 * 1024));
+    if (!first_seen.count(crystal) && std::find(unused.begin(), unused.end(), crystal) == unused.end()) {
+      unused.push_back(crystal);
+    }
+  }
+  if (late.size() < 40 || busy.size() < 40) fail("scan too sparse for the chosen crystals");
+
+  std::map<uint32_t, uint64_t> written;
+  for (uint32_t crystal : late) {
+    CalibrationEntry moved = bench.generator.calibration(crystal);
+    moved.time_offset = std::clamp(moved.time_offset + 70, -256, 255);
+    moved.energy_offset = std::clamp(moved.energy_offset - 24, -512, 511);
+    moved.lower = 1650;
+    written[crystal] = moved.encode();
+  }
+  for (uint32_t crystal : busy) written[crystal] = bench.generator.calibration(crystal).encode();
+  for (uint32_t crystal : unused) written[crystal] = rng() & ((uint64_t{1} << 58) - 1);
+
+  // the new entries must be in place before any single of their crystals arrives
+  std::vector<uint32_t> order = busy;
+  order.insert(order.end(), unused.begin(), unused.end());
+  std::shuffle(order.begin(), order.end(), rng);
+  order.insert(order.begin(), late.begin(), late.end());
+
+  bench.queue(singles);
+  run_until(bench, start + 1 * kUs);
+  unsigned longest_write = 0, longest_read = 0;
+  size_t reads = 0;
+  auto expect_okay = [](const TimedAccess& access, const char* what, uint32_t crystal) {
+    if (access.result.error) fail(std::string(what) + " of active entry " + std::to_string(crystal) + " refused");
+  };
+  auto read_back = [&](uint32_t crystal, const char* pass) {
+    expect_okay(timed_transfer(bench, true, regs::kTableAddr, regs::kTableActiveBank | crystal), "TABLE_ADDR write", crystal);
+    TimedAccess low = timed_transfer(bench, false, regs::kTableDataLo, 0);
+    expect_okay(low, "TABLE_DATA_LO read", crystal);
+    TimedAccess high = timed_transfer(bench, false, regs::kTableDataHi, 0);
+    expect_okay(high, "TABLE_DATA_HI read", crystal);
+    if (low.waited != 3 || high.waited != 0) {
+      fail(std::string(pass) + " read of entry " + std::to_string(crystal) + " waited " +
+           std::to_string(low.waited) + " and " + std::to_string(high.waited) +
+           " cycles, expected 3 and 0");
+    }
+    longest_read = std::max(longest_read, low.waited);
+    uint64_t entry = uint64_t{high.result.data} << 32 | low.result.data;
+    if (entry != written[crystal]) {
+      fail(std::string(pass) + " read of active entry " + std::to_string(crystal) + " is " + hex(entry) +
+           ", expected " + hex(written[crystal]));
+    }
+    reads++;
+  };
+  for (size_t i = 0; i < order.size(); i++) {
+    uint32_t crystal = order[i];
+    uint64_t entry = written[crystal];
+    TimedAccess accesses[] = {
+        timed_transfer(bench, true, regs::kTableAddr, regs::kTableActiveBank | crystal),
+        timed_transfer(bench, true, regs::kTableDataLo, static_cast<uint32_t>(entry)),
+        timed_transfer(bench, true, regs::kTableDataHi, static_cast<uint32_t>(entry >> 32))};
+    for (const TimedAccess& access : accesses) {
+      expect_okay(access, "write", crystal);
+      longest_write = std::max(longest_write, access.waited);
+    }
+    bench.model->set_table(fc::kActive, crystal, entry);
+    if (i < late.size() && bench.h.now_time() > start + 11 * kUs) {
+      fail("new entries written too late for the singles that need them");
+    }
+
+    // every third entry is read back at once, and the idle cycles keep the stolen calibration
+    // cycles well inside the slack of the merge rate
+    if (i % 3 == 2) read_back(crystal, "immediate");
+    bench.run(6);
+  }
+  if (longest_write) fail("a table write waited " + std::to_string(longest_write) + " cycles");
+  double busy_until_ns = static_cast<double>(bench.h.now_time() - start) / kNs;
+
+  bench.drain();
+  bench.check();
+  for (const auto& [crystal, entry] : written) read_back(crystal, "final");
+  uint64_t changed = 0;
+  for (const fc::Single& single : bench.model->singles()) {
+    changed += std::find(late.begin(), late.end(), single.crystal) != late.end();
+  }
+  if (!changed) fail("no single used a rewritten entry");
+  char text[200];
+  std::snprintf(text, sizeof text,
+                " entries written=%zu read=%zu during traffic to %.0f ns, singles on new entries=%llu, "
+                "longest wait write %u read %u cycles, stalled cycles %llu",
+                written.size(), reads, busy_until_ns, static_cast<unsigned long long>(changed),
+                longest_write, longest_read, static_cast<unsigned long long>(bench.h.stalled_cycles));
+  return bench.summary + text;
+}
+
 // list-mode output held at AW and W, then at B
 
 std::string test_list_stall(const TestArgs& args) {
@@ -1558,4 +1848,6 @@ void add_status_tests(std::map<std::string, TestBody>& registry) {
   registry["backpressure_stall"] = test_backpressure_stall;
   registry["table_readback"] = test_table_readback;
   registry["list_stall"] = test_list_stall;
+  registry["triples"] = test_triples;
+  registry["table_active"] = test_table_active;
 }

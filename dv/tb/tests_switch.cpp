@@ -175,9 +175,10 @@ void preload_inactive(Bench& bench, const std::vector<std::pair<uint32_t, uint64
   write_table(bench, false, entries);
 }
 
-// an APB access that fails the test when pready stays low, instead of waiting for the watchdog
+// an APB access that fails the test when pready stays low, instead of waiting for the watchdog.
+// The cycles of its access phase with pready low are returned in waited.
 ApbResult bounded_transfer(Bench& bench, bool write, uint16_t addr, uint32_t data,
-                           unsigned limit = 64) {
+                           unsigned limit = 64, unsigned* waited_cycles = nullptr) {
   Harness& h = bench.h;
   h.apb_sel = true;
   h.apb_enable = false;
@@ -188,18 +189,19 @@ ApbResult bounded_transfer(Bench& bench, bool write, uint16_t addr, uint32_t dat
   h.step();
   h.apb_enable = true;
   unsigned waited = 0;
-  do {
-    h.step();
-    if (++waited > limit && !h.apb_done) {
+  for (h.step(); !h.apb_done; h.step()) {
+    if (++waited > limit) {
       char text[120];
       std::snprintf(
           text, sizeof text, "APB %s of 0x%04x got no pready for %u cycles, from cycle %llu",
           write ? "write" : "read", addr, limit, static_cast<unsigned long long>(h.cycle - waited));
       fail(text);
     }
-  } while (!h.apb_done);
+  }
   h.apb_sel = false;
   h.apb_enable = false;
+  bench.apb.transfers++;
+  if (waited_cycles) *waited_cycles = waited;
   return ApbResult{h.apb_rdata, h.apb_error};
 }
 
@@ -469,6 +471,16 @@ long record_of(const Bench& bench, unsigned crystal_a, unsigned crystal_b) {
   return -1;
 }
 
+std::vector<long> marker_positions_of(const std::vector<RingRecord>& records) {
+  std::vector<long> positions;
+  for (size_t i = 0; i < records.size(); i++) {
+    if (!records[i].write_error && fc::decode_record(records[i].data).kind >= fc::kRecFrame) {
+      positions.push_back(static_cast<long>(i));
+    }
+  }
+  return positions;
+}
+
 std::vector<long> marker_positions(const Bench& bench) {
   std::vector<long> positions;
   for (size_t i = 0; i < bench.actual_records.size(); i++) {
@@ -492,10 +504,12 @@ struct SplitCase {
   bool new_epoch;  // of the opener
 };
 
-std::string test_pair_split(const TestArgs& args) {
+std::string pair_split(const TestArgs& args, uint32_t flags) {
   Bench bench(args.seed, 32);
   bench.generator.realistic_calibration = false;
   bench.start();
+  const bool swap = flags & regs::kArmTableSwap;
+  const bool frame = flags & regs::kArmNewFrame;
 
   // the epochs alternate between W = 4 ns and W = 1 ns, so the window of the wrong epoch
   // would change the outcome of every case
@@ -511,20 +525,29 @@ std::string test_pair_split(const TestArgs& args) {
   };
   const int count = static_cast<int>(sizeof cases / sizeof cases[0]);
 
+  // with a frame switch every epoch counts into buffers of its own
+  auto epoch_bank = [frame](unsigned epoch) {
+    fc::Bank bank = frame ? hist_bank(epoch) : list_bank();
+    bank.radial = 256;
+    return bank;
+  };
   auto background = bench.generator.generate(scan_config(30, 4.0 * (count + 1), kAllLinks), 0);
-  fc::Bank first = list_bank();
+  fc::Bank first = epoch_bank(0);
   first.window = 256;
   configure(bench, first, background);
+  if (swap) preload_inactive(bench, bench.generator.table_for(background));
   bench.set_skews(800 * kNs);
   set_time(bench, 0x00004D2C00000000LL + static_cast<int64_t>(args.seed) * kUs);
   // the table is written before the links start, which takes about 1 us
   int64_t start = bench.scan_start(2500);
   shift_times(background, start);
 
+  // with table swaps, case k calibrates its old single from bank k % 2 and its new single from
+  // the other, and each bank holds a wrong offset for the single that must not use it
   std::vector<PlannedSwitch> plans;
   std::vector<int64_t> times;
   std::vector<ScanSingle> crafted;
-  std::vector<std::pair<uint32_t, uint64_t>> entries;
+  std::vector<std::pair<uint32_t, uint64_t>> entries[2];
   for (int k = 0; k < count; k++) {
     const SplitCase& c = cases[k];
     int64_t time = start + (k + 1) * 4 * kUs;
@@ -534,14 +557,22 @@ std::string test_pair_split(const TestArgs& args) {
     uint32_t second_local = local_index(20 + 2 * k, 9);
     crafted.push_back(direct_single(c.first_link, first_local, time + c.first_raw));
     crafted.push_back(direct_single(second_link, second_local, time + c.second_raw));
-    entries.push_back({crafted[crafted.size() - 2].crystal(), calibration_word(c.first_offset)});
-    entries.push_back({crafted.back().crystal(), calibration_word(c.second_offset)});
+    uint32_t first_crystal = crafted[crafted.size() - 2].crystal();
+    uint32_t second_crystal = crafted.back().crystal();
+    int old_bank = swap ? k % 2 : 0;
+    int new_bank = swap ? 1 - old_bank : 0;
+    entries[old_bank].push_back({first_crystal, calibration_word(c.first_offset)});
+    entries[new_bank].push_back({second_crystal, calibration_word(c.second_offset)});
+    if (swap) {
+      entries[new_bank].push_back({first_crystal, calibration_word(c.first_offset + 90)});
+      entries[old_bank].push_back({second_crystal, calibration_word(c.second_offset - 90)});
+    }
 
     PlannedSwitch plan;
     plan.time = time;
-    plan.flags = regs::kArmGate;
+    plan.flags = flags;
     plan.number = 0x100 + k;
-    plan.bank = list_bank();
+    plan.bank = epoch_bank(static_cast<unsigned>(k + 1));
     plan.bank.window = c.new_window;
     plan.bank.tof_bins = 4 + k;
     plan.bank.tof_half = 300;
@@ -549,7 +580,8 @@ std::string test_pair_split(const TestArgs& args) {
     plans.push_back(plan);
   }
   clear_around(background, times, 60 * kNs);
-  write_table(bench, true, entries);
+  write_table(bench, true, entries[0]);
+  if (swap) preload_inactive(bench, entries[1]);
   bench.set_link_enable(kAllLinks);
 
   std::vector<ScanSingle> singles = background;
@@ -559,12 +591,17 @@ std::string test_pair_split(const TestArgs& args) {
 
   SwitchRun run;
   run_switches(bench, plans, run);
-  std::string summary = finish(bench);
+  CheckOptions options;
+  options.latency_target = !frame;
+  std::string summary = finish(bench, options);
   require_fired(bench);
 
   // each crafted pair against the case, then against its marker in the ring
   std::vector<long> markers = marker_positions(bench);
-  if (markers.size() != static_cast<size_t>(count)) fail("expected one gate marker per switch");
+  const bool marked = flags & (regs::kArmGate | regs::kArmNewFrame);
+  if (markers.size() != (marked ? static_cast<size_t>(count) : 0)) {
+    fail("expected " + std::string(marked ? "one marker per switch" : "no marker"));
+  }
   for (int k = 0; k < count; k++) {
     const SplitCase& c = cases[k];
     unsigned a = crafted[2 * k].crystal(), b = crafted[2 * k + 1].crystal();
@@ -586,12 +623,26 @@ std::string test_pair_split(const TestArgs& args) {
     if (expected_pair != (position >= 0)) {
       fail("case " + std::to_string(k) + (expected_pair ? ": pair missing" : ": pair present"));
     }
-    if (expected_pair && c.new_epoch != (position > markers[k])) {
+    if (marked && expected_pair && c.new_epoch != (position > markers[k])) {
       fail("case " + std::to_string(k) + ": pair on the wrong side of its marker");
     }
   }
+  if (frame) check_irq(bench, regs::kIrqFrameDone, true, "frame done");
+  uint32_t status = read_status(bench);
+  bool table_bank = status & regs::kStatusTableBank;
+  if (table_bank != (swap && count % 2 == 1)) fail("STATUS table bank after the swaps");
   return summary + " switches=" + std::to_string(count) +
          " refused=" + std::to_string(run.refused_arms);
+}
+
+std::string test_pair_split(const TestArgs& args) { return pair_split(args, regs::kArmGate); }
+
+std::string test_pair_split_swap(const TestArgs& args) {
+  return pair_split(args, regs::kArmTableSwap);
+}
+
+std::string test_pair_split_frame(const TestArgs& args) {
+  return pair_split(args, regs::kArmNewFrame);
 }
 
 // a switch while only heartbeats flow
@@ -1040,6 +1091,234 @@ std::string test_late(const TestArgs& args) {
   return summary + " cut " + std::to_string(lead / kNs) + " ns after T";
 }
 
+// switch cancel
+
+// a cancel write, which holds pready low for exactly two cycles whatever its outcome
+bool cancel_switch(Bench& bench, const char* when) {
+  unsigned waited = 0;
+  ApbResult result = bounded_transfer(bench, true, regs::kSwitchCancel, 0x5A, 64, &waited);
+  if (waited != 2) {
+    fail(std::string("cancel ") + when + " held pready low for " + std::to_string(waited) +
+         " cycles, not 2");
+  }
+  return !result.error;
+}
+
+void expect_status(Bench& bench, uint32_t mask, uint32_t expected, const std::string& when) {
+  uint32_t status = read_status(bench);
+  if ((status & mask) != expected) {
+    char text[160];
+    std::snprintf(text, sizeof text, "STATUS 0x%x %s, expected 0x%x in mask 0x%x", status,
+                  when.c_str(), expected, mask);
+    fail(text);
+  }
+}
+
+constexpr uint32_t kStatusAll = regs::kStatusEpoch | regs::kStatusTableBank | regs::kStatusArmed |
+                                regs::kStatusBusy | regs::kStatusLate;
+
+// cancelled before firing, refused when idle, after firing and after done
+
+std::string test_cancel(const TestArgs& args) {
+  uint32_t mask = spread_mask(16);
+  Bench bench(args.seed, 16);
+  bench.start();
+  auto singles = bench.generator.generate(scan_config(150, 16, mask), 0);
+  configure(bench, hist_bank(0), singles);
+  preload_inactive(bench, moved_table(bench, singles, -40, 16));
+  bench.set_skews(1000 * kNs);
+  bench.set_link_enable(mask);
+  int64_t start = bench.scan_start();
+  shift_times(singles, start);
+  bench.queue(singles);
+  if (cancel_switch(bench, "with nothing armed")) fail("cancel with nothing armed was accepted");
+
+  // the first switch, kept from the model, is armed well ahead of its T and cancelled
+  while (bench.h.now_time() < start + 1 * kUs) bench.run(16);
+  fc::Bank dropped = hist_bank(1, fc::kHighestEnergy);
+  dropped.window = 320;
+  bench.shadow_bank = bench.active_bank;
+  bench.write_shadow_bank(dropped);
+  const int64_t dropped_time = start + 6 * kUs;
+  bench.apb.arm_switch(static_cast<uint64_t>(dropped_time) & kTimeMask,
+                       regs::kArmTableSwap | regs::kArmNewFrame | regs::kArmGate, 0x111);
+  expect_status(bench, kStatusAll, regs::kStatusArmed | regs::kStatusBusy, "after arming");
+  if (!bench.apb.transfer(true, regs::kShadowBank + regs::kBankWindow, 384).error) {
+    fail("shadow write while armed was accepted");
+  }
+  bench.apb.write(regs::kTableAddr, 31 * 1024 + 1000);
+  if (!bench.apb.transfer(true, regs::kTableDataHi, 0xDEAD).error) {
+    fail("inactive table write while armed was accepted");
+  }
+  bench.run(200);
+  if (bench.h.now_time() > dropped_time - bench.max_skew()) fail("cancel comes too close to T");
+  uint64_t cut_before = read_cut(bench);
+  if (!cancel_switch(bench, "before firing")) fail("cancel of an armed switch was refused");
+  expect_status(bench, kStatusAll, 0, "right after the cancel");
+  if (read_cut(bench) != cut_before) fail("CUT_TIME moved at the cancel");
+  if (cancel_switch(bench, "after a cancel")) fail("a second cancel was accepted");
+
+  // the shadow bank and the inactive table are open again
+  fc::Bank second = hist_bank(1, fc::kKillAll);
+  second.window = 192;
+  second.tof_bins = 8;
+  second.tof_recip = 65536 / 50;
+  bench.write_shadow_bank(second);
+  auto moved = moved_table(bench, singles, 35, -12);
+  moved.resize(std::min<size_t>(moved.size(), 40));
+  write_table(bench, false, moved);
+
+  // T of the cancelled switch passes with no effect
+  while (bench.h.now_time() < dropped_time + bench.max_skew() + 2 * kUs) bench.run(16);
+  expect_status(bench, kStatusAll, 0, "after the T of the cancelled switch");
+  check_irq(bench, regs::kIrqSwitchDone, false, "switch done after a cancel");
+  check_irq(bench, regs::kIrqFrameDone, false, "frame done after a cancel");
+  bench.reader.poll();
+  if (!marker_positions_of(bench.reader.records).empty()) fail("a marker from the cancelled switch");
+
+  // the next switch fires, and a cancel after firing is refused and changes nothing
+  const int64_t time = start + 11 * kUs;
+  bench.arm_switch(static_cast<uint64_t>(time) & kTimeMask, regs::kArmTableSwap | regs::kArmNewFrame,
+                   0x222);
+  while (read_status(bench) & regs::kStatusArmed) {
+    if (bench.h.now_time() > time + bench.max_skew() + 2 * kUs) fail("second switch never fired");
+    bench.run(8);
+  }
+  bool refused_busy = false;
+  if (read_status(bench) & regs::kStatusBusy) {
+    if (cancel_switch(bench, "after firing")) fail("cancel after firing was accepted");
+    expect_status(bench, regs::kStatusArmed | regs::kStatusEpoch | regs::kStatusTableBank,
+                  regs::kStatusEpoch | regs::kStatusTableBank, "after a refused cancel");
+    refused_busy = true;
+  }
+  while (busy(bench)) {
+    if (bench.h.now_time() > time + bench.max_skew() + 20 * kUs) fail("second switch never done");
+    bench.run(16);
+  }
+  if (!refused_busy) fail("the switch was done before the cancel after firing could be tried");
+  if (cancel_switch(bench, "after done")) fail("cancel after done was accepted");
+
+  CheckOptions options;
+  options.latency_target = false;
+  std::string summary = finish(bench, options);
+  require_fired(bench);
+  std::vector<long> markers = marker_positions(bench);
+  if (markers.size() != 1) fail("expected one frame marker");
+  fc::DecodedRecord marker = fc::decode_record(bench.actual_records[markers[0]]);
+  if (marker.number != 0x222 || marker.cut_time != (static_cast<uint64_t>(time) & kTimeMask)) {
+    fail("marker of the second switch");
+  }
+  return summary;
+}
+
+// a cancel swept across the firing cycle, one run per cancel cycle
+
+struct CancelRace {
+  bool cancelled = false;
+  uint64_t probe_offset = 0;
+  std::string summary;
+};
+
+CancelRace cancel_race(const TestArgs& args, long offset) {
+  uint32_t mask = spread_mask(16);
+  Bench bench(args.seed, 16);
+  bench.generator.realistic_calibration = false;
+  bench.start();
+  auto singles = bench.generator.generate(scan_config(60, 8, mask), 0);
+  configure(bench, list_bank(), singles);
+  preload_inactive(bench, moved_table(bench, singles, -40, 16));
+  bench.set_skews(800 * kNs);
+  bench.set_link_enable(mask);
+  int64_t start = bench.scan_start();
+  shift_times(singles, start);
+  bench.queue(singles);
+  while (bench.h.now_time() < start + 2 * kUs) bench.run(16);
+
+  fc::Bank next = list_bank(fc::kHighestEnergy);
+  next.window = 320;
+  next.tof_bins = 6;
+  next.tof_recip = 65536 / 60;
+  next.tof_half = 180;
+  bench.shadow_bank = bench.active_bank;
+  bench.write_shadow_bank(next);
+  const int64_t time = start + 4 * kUs;
+  const uint32_t flags = regs::kArmTableSwap | regs::kArmGate;
+  bench.apb.arm_switch(static_cast<uint64_t>(time) & kTimeMask, flags, 0x3C3);
+  const uint64_t armed = bench.h.cycle;
+
+  // two models from here, one that never saw the switch
+  auto without = std::make_unique<fc::Model>(*bench.model);
+  bench.model->arm_switch(static_cast<uint64_t>(time) & kTimeMask, true, false, true, 0x3C3);
+  auto feed = bench.h.on_beat;
+  fc::Model* other = without.get();
+  bench.h.on_beat = [&bench, other](const AcceptedBeat& beat) {
+    bench.beat_cycles.push_back(beat.cycle);
+    bench.model->beat(beat.link, beat.data);
+    other->beat(beat.link, beat.data);
+  };
+
+  CancelRace race;
+  if (offset < 0) {
+    // probe run: the setup cycle of the first STATUS read that shows the switch fired
+    for (;;) {
+      uint64_t setup = bench.h.cycle;
+      if (!(read_status(bench) & regs::kStatusArmed)) {
+        race.probe_offset = setup - armed;
+        break;
+      }
+      if (bench.h.now_time() > time + bench.max_skew() + 2 * kUs) fail("switch never fired");
+    }
+  } else {
+    while (bench.h.cycle < armed + static_cast<uint64_t>(offset)) bench.h.step();
+    race.cancelled = cancel_switch(bench, "near the firing");
+    uint32_t status = read_status(bench);
+    if (race.cancelled && (status & kStatusAll) != 0) {
+      fail("STATUS " + std::to_string(status) + " after an accepted cancel");
+    }
+    if (!race.cancelled && (status & (regs::kStatusArmed | regs::kStatusBusy)) != regs::kStatusBusy) {
+      fail("STATUS " + std::to_string(status) + " after a refused cancel is not fired and busy");
+    }
+  }
+  bench.h.on_beat = feed;
+  if (race.cancelled) bench.model = std::move(without);
+
+  std::string summary = finish(bench);
+  size_t markers = marker_positions(bench).size();
+  if (race.cancelled) {
+    if (markers) fail("a marker after an accepted cancel");
+    check_irq(bench, regs::kIrqSwitchDone, false, "switch done after an accepted cancel");
+  } else {
+    require_fired(bench);
+    if (markers != 1) fail("no gate marker after a refused cancel");
+    if (read_cut(bench) != (static_cast<uint64_t>(time) & kTimeMask)) fail("CUT_TIME is not T");
+  }
+  race.summary = summary;
+  return race;
+}
+
+std::string test_cancel_race(const TestArgs& args) {
+  long probe = static_cast<long>(cancel_race(args, -1).probe_offset);
+
+  // the cancel write starts 14 cycles before the probe's read up to 3 after it
+  std::string outcomes;
+  long first_refused = -1;
+  for (long offset = probe - 14; offset <= probe + 3; offset++) {
+    CancelRace race = cancel_race(args, offset);
+    outcomes += race.cancelled ? 'C' : 'F';
+    if (!race.cancelled && first_refused < 0) first_refused = offset;
+    if (race.cancelled && first_refused >= 0) {
+      fail("cancel at offset " + std::to_string(offset) + " accepted after one at " +
+           std::to_string(first_refused) + " was refused (" + outcomes + ")");
+    }
+  }
+  if (first_refused < 0 || outcomes.front() != 'C') {
+    fail("the sweep did not cross the firing (" + outcomes + ")");
+  }
+  return "cancel offsets " + std::to_string(probe - 14) + " to " + std::to_string(probe + 3) +
+         " after arming, C accepted, F refused: " + outcomes + ", first refused at " +
+         std::to_string(first_refused) + ", probe read at " + std::to_string(probe);
+}
+
 // the probe checker on every calibrated single across table swaps
 
 std::string test_epoch_check(const TestArgs& args) {
@@ -1258,6 +1537,8 @@ std::string test_340(const TestArgs& args) {
 
 void add_switch_tests(std::map<std::string, TestBody>& registry) {
   registry["switch_pair_split"] = test_pair_split;
+  registry["switch_pair_split_swap"] = test_pair_split_swap;
+  registry["switch_pair_split_frame"] = test_pair_split_frame;
   registry["switch_idle"] = test_idle;
   registry["switch_back_to_back"] = test_back_to_back;
   registry["switch_table_only"] = test_table_only;
@@ -1270,4 +1551,6 @@ void add_switch_tests(std::map<std::string, TestBody>& registry) {
   registry["switch_epoch_check"] = test_epoch_check;
   registry["switch_frame_hist"] = test_frame_hist;
   registry["switch_340"] = test_340;
+  registry["switch_cancel"] = test_cancel;
+  registry["switch_cancel_race"] = test_cancel_race;
 }

@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cmath>
+#include <deque>
 #include <cstdio>
 #include <functional>
 #include <map>
@@ -344,11 +345,35 @@ struct PortWatch {
   // responses by channel (0 fill, 1 histogram write, 2 list-mode write) and resp
   uint64_t responses[3][4] = {};
 
+  // histogram writes with the cycle of their response, in response order
+  struct HistWrite {
+    uint64_t addr;
+    Line data;
+    uint64_t b_cycle;
+    uint8_t resp;
+  };
+  std::vector<HistWrite> answered;
+  std::deque<std::pair<uint8_t, uint64_t>> addresses;
+  std::deque<HistWrite> unanswered;
+  bool last_awvalid = false;
+  bool last_wvalid = false;
+  uint8_t last_awid = 0;
+  uint64_t last_awaddr = 0;
+  Line last_wdata{};
+
   void sample(Bench& bench) {
     Vfc_cdu* top = bench.h.top();
     const AxiMemory& memory = bench.h.memory;
+    const uint64_t cycle = bench.h.cycle - 1;
     if (last_arvalid && memory.out.arready) fills_issued++;
     if (last_hist_aw && memory.out.awready) hist_writes_issued++;
+    if (last_awvalid && memory.out.awready) addresses.push_back({last_awid, last_awaddr & kAddrMask});
+    if (last_wvalid && memory.out.wready && !addresses.empty()) {
+      if (addresses.front().first == kHistWriteId) {
+        unanswered.push_back({addresses.front().second, last_wdata, 0, 0});
+      }
+      addresses.pop_front();
+    }
     if (memory.read_count != reads_seen) {
       fill_data.push_back(memory.out.rdata);
       responses[0][memory.out.rresp & 3]++;
@@ -359,6 +384,21 @@ struct PortWatch {
       responses[hist ? 1 : 2][memory.out.bresp & 3]++;
       hist_writes_answered += hist;
       writes_seen = memory.write_count;
+      if (hist && !unanswered.empty()) {
+        HistWrite write = unanswered.front();
+        unanswered.pop_front();
+        write.b_cycle = cycle;
+        write.resp = memory.out.bresp;
+        answered.push_back(write);
+      }
+    }
+    last_awvalid = top->axi_awvalid_o;
+    last_awid = static_cast<uint8_t>(top->axi_awid_o);
+    last_awaddr = top->axi_awaddr_o;
+    last_wvalid = top->axi_wvalid_o;
+    for (int w = 0; w < 8; w++) {
+      uint32_t word = top->axi_wdata_o[w];
+      for (int b = 0; b < 4; b++) last_wdata[4 * w + b] = static_cast<uint8_t>(word >> (8 * b));
     }
     if (fills_issued >= reads_seen) most_fills = std::max(most_fills, fills_issued - reads_seen);
     if (hist_writes_issued >= hist_writes_answered) {
@@ -1041,6 +1081,58 @@ std::string test_hist_error_kinds(const TestArgs& args) {
                 static_cast<unsigned long long>(watch.responses[2][kSlverr]),
                 static_cast<unsigned long long>(watch.responses[2][kDecerr]),
                 static_cast<unsigned long long>(lost), lost_records);
+}
+
+// the k-th increment of a counter is in memory once an OKAY response answers a write that
+// carries at least its initial value plus k. Latency runs from the later single's beat.
+struct ResponseLatency {
+  size_t counted = 0;
+  size_t missing = 0;
+  double max_ns = 0;
+  double mean_ns = 0;
+  uint64_t worst_addr = 0;
+};
+
+ResponseLatency response_latency(Bench& bench, const PortWatch& watch,
+                                 const std::map<uint64_t, uint16_t>& initial = {}) {
+  std::map<uint64_t, std::vector<std::pair<uint64_t, uint16_t>>> by_counter;
+  for (const auto& write : watch.answered) {
+    if (write.resp != 0) continue;
+    for (int i = 0; i < 32; i += 2) {
+      uint16_t value = static_cast<uint16_t>(write.data[i] | (write.data[i + 1] << 8));
+      by_counter[write.addr + i].push_back({write.b_cycle, value});
+    }
+  }
+  ResponseLatency result;
+  double total = 0;
+  std::map<uint64_t, unsigned> increments;
+  const fc::Model& model = *bench.model;
+  for (size_t index : model.event_order()) {
+    const fc::Event& event = model.events()[index];
+    if (event.reject != fc::Reject::kNone || !event.to_hist) continue;
+    unsigned k = ++increments[event.hist_addr];
+    auto start = initial.find(event.hist_addr);
+    unsigned target = (start == initial.end() ? 0u : start->second) + k;
+    if (target > 0xFFFF) continue;
+    uint64_t seq = std::max(model.singles()[event.single_a].seq, model.singles()[event.single_b].seq);
+    uint64_t entered = bench.beat_cycles.at(seq);
+    bool found = false;
+    for (const auto& [cycle, value] : by_counter[event.hist_addr]) {
+      if (value < target || cycle < entered) continue;
+      double ns = cycles_to_ns(static_cast<double>(cycle - entered));
+      if (ns > result.max_ns) {
+        result.max_ns = ns;
+        result.worst_addr = event.hist_addr;
+      }
+      total += ns;
+      result.counted++;
+      found = true;
+      break;
+    }
+    result.missing += !found;
+  }
+  if (result.counted) result.mean_ns = total / result.counted;
+  return result;
 }
 
 // rate and latency of random increments

@@ -1135,6 +1135,103 @@ ResponseLatency response_latency(Bench& bench, const PortWatch& watch,
   return result;
 }
 
+// the worst case of the count latency: a full merge wait, 24 fills in flight, a full
+// pending-write list, the default age and a memory that answers after exactly 300 ns
+
+std::string test_hist_worst_latency(const TestArgs& args) {
+  const std::vector<int> leading = {0, 4, 8, 12};
+  const int lagging = 16;
+  uint32_t mask = 1u << lagging;
+  for (int link : leading) mask |= 1u << link;
+  Bench bench(args.seed, 5);
+  bench.generator.realistic_calibration = false;
+  bench.start();
+  auto& memory = bench.h.memory;
+  memory.latency = 128;
+  memory.response_jitter = 0;
+  memory.aw_ready_rate = 1.0;
+  memory.w_ready_rate = 1.0;
+  memory.ar_ready_rate = 1.0;
+  auto& generator = bench.generator;
+  auto& rng = generator.rng();
+
+  fc::Bank bank = hist_bank(kBufferA, kDelayedA);
+  bank.control = 0x100 | 0x400 | fc::kTakeAll;
+
+  // eight lines made resident first, then 24 new ones, each pair on a line of its own
+  std::vector<CrystalPair> pairs;
+  std::set<uint64_t> lines;
+  for (int tries = 0; pairs.size() < 32 && tries < 800; tries++) {
+    CrystalPair pair = random_pair(rng, leading);
+    std::vector<ScanSingle> trial;
+    add_pair(generator, trial, pair, 0, 0);
+    auto touched = trial_hist(bench, trial, bank, mask);
+    if (touched.size() != 1 || lines.count(touched.begin()->first & kLineMask)) continue;
+    lines.insert(touched.begin()->first & kLineMask);
+    pairs.push_back(pair);
+  }
+  if (pairs.size() < 32) fail("no 32 crystal pairs on distinct lines");
+
+  // pairs 5 ns apart with |dt| up to 60 LSB never share a window. The burst misses 24 new
+  // lines, which take the 24 invalid lines, hits each of them again while its fill is away, and
+  // then hits the eight resident lines, whose write-backs fall due as the fills return, so that
+  // 32 writes are outstanding at once.
+  std::vector<ScanSingle> singles;
+  std::uniform_int_distribution<int64_t> dt(-60, 60);
+  int64_t t = 0;
+  for (int i = 0; i < 8; i++, t += 5 * kNs) add_pair(generator, singles, pairs[i], t, dt(rng));
+  t += 4 * kUs;
+  for (int round = 0; round < 2; round++) {
+    for (int i = 8; i < 32; i++, t += 5 * kNs) add_pair(generator, singles, pairs[i], t, dt(rng));
+  }
+  for (int i = 0; i < 8; i++, t += 5 * kNs) add_pair(generator, singles, pairs[i], t, dt(rng));
+  sort_by_raw(singles);
+
+  // the lagging link sends heartbeats only, 64 ns apart, and holds the merge for nearly S
+  configure(bench, bank, singles);
+  for (auto& link : bench.h.links) link.skew = 0;
+  bench.h.links[lagging].skew = 1980 * kNs;
+  bench.h.links[lagging].heartbeat_min = 64 * kNs - 1;
+  bench.h.links[lagging].heartbeat_max = 64 * kNs - 1;
+  bench.set_link_enable(mask);
+  shift_times(singles, bench.scan_start());
+  bench.queue(singles);
+
+  PortWatch watch;
+  stop_polling(bench);
+  drain(bench, &watch);
+  CheckOptions options;
+  options.latency_target = false;
+  bench.check(options);
+  check_buffers(bench);
+  watch.check_balanced();
+  if (watch.most_fills != 24) {
+    fail(format("at most %llu fills in flight, the worst case needs 24",
+                static_cast<unsigned long long>(watch.most_fills)));
+  }
+  if (watch.most_hist_writes != 32) {
+    fail(format("at most %llu histogram writes outstanding, the worst case needs 32",
+                static_cast<unsigned long long>(watch.most_hist_writes)));
+  }
+  if (memory.read_count != 32) {
+    fail(format("%llu fills, expected 32, so a miss took a line it should not",
+                static_cast<unsigned long long>(memory.read_count)));
+  }
+
+  // every count of the burst timed to its write beat and to its write response
+  LatencyStats beat = bench.hist_latency();
+  ResponseLatency response = response_latency(bench, watch);
+  if (response.missing || beat.count != response.counted) fail("a count was never written");
+  std::string figures = format(" counts=%zu, latency to the write beat max %.0f ns mean %.0f ns, "
+                               "to the write response max %.0f ns mean %.0f ns",
+                               beat.count, beat.max_ns, beat.mean_ns, response.max_ns,
+                               response.mean_ns);
+  // the bound of the count latency derived for this case is above the target
+  if (beat.max_ns > 2777.0) fail("count latency over the derived bound of 2777 ns:" + figures);
+  if (beat.max_ns > 2500.0) fail("count latency over the 2500 ns target:" + figures);
+  return bench.summary + figures;
+}
+
 // rate and latency of random increments
 
 struct RateRun {
@@ -1418,4 +1515,5 @@ void add_hist_tests(std::map<std::string, TestBody>& registry) {
   registry["hist_off"] = test_hist_off;
   registry["hist_fill_limit"] = test_hist_fill_limit;
   registry["hist_error_kinds"] = test_hist_error_kinds;
+  registry["hist_worst_latency"] = test_hist_worst_latency;
 }

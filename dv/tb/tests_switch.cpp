@@ -1052,19 +1052,40 @@ std::string test_late(const TestArgs& args) {
     fail("late cut time is " + std::to_string(lead / kNs) + " ns after T and " +
          std::to_string(beyond / kNs) + " ns past the merge position at arming");
   }
-  bench.model->set_late_cut(0, cut);
-
   CheckOptions options;
   options.require_clean_model = false;
   options.latency_target = false;
   bench.drain();
+
+  // a single whose raw time equals a late cut may take either tag, so the tag the block gave it,
+  // as the probe saw it, decides. An old tag is modelled by a cut one LSB later, and the markers
+  // still carry the cut read from CUT_TIME.
+  bool boundary_old = false;
+  for (const auto& single : singles) {
+    if ((static_cast<uint64_t>(single.raw_time) & kTimeMask) != cut) continue;
+    for (const ProbeCal& item : probe_log().cal) {
+      if (!item.token && item.crystal == single.crystal()) boundary_old |= item.epoch == 0;
+    }
+  }
+  bench.model->set_late_cut(0, boundary_old ? (cut + 1) & kTimeMask : cut);
   bench.model->finish();
   const fc::Warnings& warnings = bench.model->warnings();
   if (warnings.epoch_ambiguous > 1 || warnings.late_ambiguous || warnings.unwritten_table_entries ||
       warnings.reorder_overflow_possible || warnings.history_near_limit) {
     fail("late stimulus outside what the model can predict");
   }
+  options.records = !boundary_old;
   bench.check(options);
+  if (boundary_old) {
+    std::vector<fc::Record> expected = bench.model->records();
+    for (fc::Record& record : expected) {
+      if (record.kind < fc::kRecFrame) continue;
+      fc::DecodedRecord marker = fc::decode_record(record.word);
+      record.word = fc::encode_marker(record.kind, marker.late, marker.number, cut);
+    }
+    std::string report = fc::compare_records(expected, bench.actual_records);
+    if (!report.empty()) fail("list mode with the single at the cut old: " + report.substr(0, 200));
+  }
   EpochCheck epochs = check_epochs(bench, false);
   require_fired(bench, true);
 

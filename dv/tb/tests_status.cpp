@@ -1746,6 +1746,26 @@ std::string test_table_active(const TestArgs& args) {
     if (i % 3 == 2) read_back(crystal, "immediate");
     bench.run(6);
   }
+  // runs of 32 neighbouring entries written back to back through the auto-increment, so that
+  // each write arrives while the one before may still wait for a free table cycle
+  for (int run = 0; run < 4; run++) {
+    uint32_t first = static_cast<uint32_t>((3 + 8 * run) * 1024 + 16 * (10 + run));
+    expect_okay(timed_transfer(bench, true, regs::kTableAddr, regs::kTableActiveBank | first),
+                "TABLE_ADDR write", first);
+    for (uint32_t crystal = first; crystal < first + 32; crystal++) {
+      uint64_t entry = bench.generator.calibration(crystal).encode();
+      TimedAccess accesses[] = {
+          timed_transfer(bench, true, regs::kTableDataLo, static_cast<uint32_t>(entry)),
+          timed_transfer(bench, true, regs::kTableDataHi, static_cast<uint32_t>(entry >> 32))};
+      for (const TimedAccess& access : accesses) {
+        expect_okay(access, "write", crystal);
+        longest_write = std::max(longest_write, access.waited);
+      }
+      written[crystal] = entry;
+      bench.model->set_table(fc::kActive, crystal, entry);
+    }
+    bench.run(40);
+  }
   if (longest_write) fail("a table write waited " + std::to_string(longest_write) + " cycles");
   double busy_until_ns = static_cast<double>(bench.h.now_time() - start) / kNs;
 

@@ -1232,15 +1232,16 @@ std::string test_cancel(const TestArgs& args) {
   return summary;
 }
 
-// a cancel swept across the firing cycle, one run per cancel cycle
+// a cancel swept across the firing cycle. Runs are identical up to the cancel, so a run whose
+// outcome differs from the one its model was told is run again with the other.
 
 struct CancelRace {
   bool cancelled = false;
+  bool rerun = false;
   uint64_t probe_offset = 0;
-  std::string summary;
 };
 
-CancelRace cancel_race(const TestArgs& args, long offset) {
+CancelRace cancel_race(const TestArgs& args, long offset, bool expect_cancel) {
   uint32_t mask = spread_mask(16);
   Bench bench(args.seed, 16);
   bench.generator.realistic_calibration = false;
@@ -1263,20 +1264,12 @@ CancelRace cancel_race(const TestArgs& args, long offset) {
   bench.shadow_bank = bench.active_bank;
   bench.write_shadow_bank(next);
   const int64_t time = start + 4 * kUs;
-  const uint32_t flags = regs::kArmTableSwap | regs::kArmGate;
-  bench.apb.arm_switch(static_cast<uint64_t>(time) & kTimeMask, flags, 0x3C3);
+  bench.apb.arm_switch(static_cast<uint64_t>(time) & kTimeMask, regs::kArmTableSwap | regs::kArmGate,
+                       0x3C3);
   const uint64_t armed = bench.h.cycle;
-
-  // two models from here, one that never saw the switch
-  auto without = std::make_unique<fc::Model>(*bench.model);
-  bench.model->arm_switch(static_cast<uint64_t>(time) & kTimeMask, true, false, true, 0x3C3);
-  auto feed = bench.h.on_beat;
-  fc::Model* other = without.get();
-  bench.h.on_beat = [&bench, other](const AcceptedBeat& beat) {
-    bench.beat_cycles.push_back(beat.cycle);
-    bench.model->beat(beat.link, beat.data);
-    other->beat(beat.link, beat.data);
-  };
+  if (!expect_cancel) {
+    bench.model->arm_switch(static_cast<uint64_t>(time) & kTimeMask, true, false, true, 0x3C3);
+  }
 
   CancelRace race;
   if (offset < 0) {
@@ -1299,11 +1292,13 @@ CancelRace cancel_race(const TestArgs& args, long offset) {
     if (!race.cancelled && (status & (regs::kStatusArmed | regs::kStatusBusy)) != regs::kStatusBusy) {
       fail("STATUS " + std::to_string(status) + " after a refused cancel is not fired and busy");
     }
+    if (race.cancelled != expect_cancel) {
+      race.rerun = true;
+      return race;
+    }
   }
-  bench.h.on_beat = feed;
-  if (race.cancelled) bench.model = std::move(without);
 
-  std::string summary = finish(bench);
+  finish(bench);
   size_t markers = marker_positions(bench).size();
   if (race.cancelled) {
     if (markers) fail("a marker after an accepted cancel");
@@ -1313,18 +1308,19 @@ CancelRace cancel_race(const TestArgs& args, long offset) {
     if (markers != 1) fail("no gate marker after a refused cancel");
     if (read_cut(bench) != (static_cast<uint64_t>(time) & kTimeMask)) fail("CUT_TIME is not T");
   }
-  race.summary = summary;
   return race;
 }
 
 std::string test_cancel_race(const TestArgs& args) {
-  long probe = static_cast<long>(cancel_race(args, -1).probe_offset);
+  long probe = static_cast<long>(cancel_race(args, -1, false).probe_offset);
 
   // the cancel write starts 14 cycles before the probe's read up to 3 after it
   std::string outcomes;
   long first_refused = -1;
   for (long offset = probe - 14; offset <= probe + 3; offset++) {
-    CancelRace race = cancel_race(args, offset);
+    CancelRace race = cancel_race(args, offset, first_refused < 0);
+    if (race.rerun) race = cancel_race(args, offset, !race.cancelled);
+    if (race.rerun) fail("two runs identical up to the cancel gave different outcomes");
     outcomes += race.cancelled ? 'C' : 'F';
     if (!race.cancelled && first_refused < 0) first_refused = offset;
     if (race.cancelled && first_refused >= 0) {

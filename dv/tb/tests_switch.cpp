@@ -1319,7 +1319,7 @@ std::string test_cancel_race(const TestArgs& args) {
   long first_refused = -1;
   for (long offset = probe - 14; offset <= probe + 3; offset++) {
     CancelRace race = cancel_race(args, offset, first_refused < 0);
-    if (race.rerun) race = cancel_race(args, offset, !race.cancelled);
+    if (race.rerun) race = cancel_race(args, offset, race.cancelled);
     if (race.rerun) fail("two runs identical up to the cancel gave different outcomes");
     outcomes += race.cancelled ? 'C' : 'F';
     if (!race.cancelled && first_refused < 0) first_refused = offset;

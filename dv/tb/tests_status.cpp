@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "bench.h"
+#include "probe.h"
 #include "tests.h"
 
 namespace {
@@ -1786,6 +1787,104 @@ std::string test_table_active(const TestArgs& args) {
   return bench.summary + text;
 }
 
+// one crystal calibrated on every other cycle while its own active entry is rewritten 20 times
+
+std::string test_table_hot_entry(const TestArgs& args) {
+  Bench bench(args.seed, 1);
+  Build build = begin(bench);
+  set_globals(bench, build, 128000);
+  const int hot = 5;
+  const uint32_t local = local_index(20, 7);
+  const uint32_t crystal = hot * 1024 + local;
+
+  // singles 200 LSB apart: each prompt group holds two, and each delayed window one, with
+  // 100 LSB or more between every window edge and a single, so offsets of up to 20 LSB never
+  // change a group or a window
+  fc::Bank bank = list_bank();
+  bank.delay = 6500;
+  for (auto& link : bench.h.links) link.skew = 0;
+  const Plan timing = plan(bench);
+  std::vector<Beat> beats;
+  const int count = 6000;
+  for (int i = 0; i < count; i++) {
+    beats.push_back(beat_of(single_at(hot, local, timing.base + 1 * kUs + 200 * i)));
+  }
+  bench.write_active_bank(bank);
+  Table table;
+  table[crystal] = CalibrationEntry();
+  load_table(bench, table);
+  bench.setup_ring(kRingBase, kRingSize);
+  probe_log().clear();
+  rewind(bench, timing);
+  bench.set_link_enable(1u << hot);
+  send(bench, beats);
+  run_until(bench, timing.base + 3 * kUs);
+
+  // write j sets the time offset to j + 1, so the offset of every calibrated single names the
+  // write it saw
+  std::vector<uint64_t> completed;
+  const int writes = 20;
+  for (int j = 0; j < writes; j++) {
+    CalibrationEntry entry;
+    entry.time_offset = j + 1;
+    uint64_t word = entry.encode();
+    TimedAccess accesses[] = {
+        timed_transfer(bench, true, regs::kTableAddr, regs::kTableActiveBank | crystal),
+        timed_transfer(bench, true, regs::kTableDataLo, static_cast<uint32_t>(word)),
+        timed_transfer(bench, true, regs::kTableDataHi, static_cast<uint32_t>(word >> 32))};
+    for (const TimedAccess& access : accesses) {
+      if (access.result.error || access.waited) fail("hot entry write refused or held");
+    }
+    completed.push_back(bench.h.cycle - 1);
+    bench.model->set_table(fc::kActive, crystal, word);
+    for (int i = 0; i < 25 + j % 7; i++) bench.h.step();
+  }
+  bench.drain();
+  bench.check();
+
+  // singles in beat order against the write each one used
+  std::vector<uint64_t> accepted;
+  for (const AcceptedBeat& beat : bench.h.beat_log) {
+    if (beat.link == hot && !beat.heartbeat && ((beat.data >> 62) & 3) == 0) accepted.push_back(beat.cycle);
+  }
+  std::vector<uint64_t> raw, calibrated;
+  for (const ProbeMerged& item : probe_log().merged) {
+    if (item.crystal == crystal) raw.push_back(item.raw_time);
+  }
+  for (const ProbeCal& item : probe_log().cal) {
+    if (!item.token && item.crystal == crystal) calibrated.push_back(item.cal_time);
+  }
+  if (raw.empty()) fail("probe log is empty, so fc_probe is not bound into fc_cdu");
+  if (raw.size() != static_cast<size_t>(count) || calibrated.size() != raw.size() ||
+      accepted.size() != raw.size()) {
+    fail("hot singles: " + std::to_string(accepted.size()) + " accepted, " + std::to_string(raw.size()) +
+         " merged, " + std::to_string(calibrated.size()) + " calibrated");
+  }
+  long last = -1;
+  size_t either = 0;
+  for (size_t k = 0; k < raw.size(); k++) {
+    int64_t offset = static_cast<int64_t>((calibrated[k] - raw[k]) & kTimeMask);
+    if (offset > writes) fail("single " + std::to_string(k) + " calibrated with offset " + std::to_string(offset));
+    long used = static_cast<long>(offset) - 1;
+    long settled = static_cast<long>(std::lower_bound(completed.begin(), completed.end(), accepted[k]) -
+                                     completed.begin()) - 1;
+    if (used < settled) {
+      fail("single " + std::to_string(k) + " accepted at cycle " + std::to_string(accepted[k]) +
+           " used write " + std::to_string(used) + ", write " + std::to_string(settled) +
+           " completed before it");
+    }
+    if (used < last) {
+      fail("single " + std::to_string(k) + " used write " + std::to_string(used) + " after a single that used write " +
+           std::to_string(last));
+    }
+    either += used > settled;
+    last = used;
+  }
+  if (last != writes - 1) fail("no single used the last write");
+  return bench.summary + " hot singles=" + std::to_string(raw.size()) + " writes=" + std::to_string(writes) +
+         " singles that saw a write completed after their beat=" + std::to_string(either);
+}
+
 // list-mode output held at AW and W, then at B
 
 std::string test_list_stall(const TestArgs& args) {
@@ -1876,4 +1975,5 @@ void add_status_tests(std::map<std::string, TestBody>& registry) {
   registry["list_stall"] = test_list_stall;
   registry["triples"] = test_triples;
   registry["table_active"] = test_table_active;
+  registry["table_hot_entry"] = test_table_hot_entry;
 }

@@ -170,32 +170,40 @@ flag and a count of forward jumps. P is invalid, and the link has no time refere
 heartbeat after it starts running. A beat sets P when rule 4 or rule 6 below gives P a new value,
 and its time is then said to be delivered.
 
-Before the rules are applied to a beat handled in cycle c, a link with a time reference loses it if
-P (before this beat) is before M(c - Lag) - 2^36, because its singles could no longer be extended
-correctly. The first rule that applies then decides the outcome of the beat.
+In every cycle c in which a link runs, before its beat is handled, P becomes invalid and the link
+loses its time reference if P is valid and before M(c - Lag) - 2^36. Its singles could no longer be
+extended correctly, and its next heartbeat sets P. The check runs whether or not the link delivers
+beats, so a link that is silent for longer than half the 2^48 time range still recovers. The first
+rule that applies then decides the outcome of the beat.
 
 #. A beat with a reserved kind is dropped as a format error.
 #. A heartbeat at h before a valid P is dropped as out of order.
-#. A heartbeat on a link with a time reference, whose 48-bit difference ``h - P`` read as a signed
-   number is 2^13 or more, is dropped as a forward jump.
+#. A heartbeat with a valid P is dropped as a forward jump if its 48-bit difference ``h - P``, read
+   as a signed number, is 2^14 or more on a link with a time reference, or 2^40 or more on a link
+   without one.
 #. Any other heartbeat sets P = h and the time reference, and clears the forward-jump count. A
    heartbeat is never stored.
 #. A single on a link without a time reference is dropped as having no reference.
 #. A single's 37-bit difference ``d = (low - P[36:0]) mod 2^37`` is read as a signed number. A
-   negative d is dropped as out of order. A d of 2^13 or more is dropped as a forward jump.
+   negative d is dropped as out of order. A d of 2^14 or more is dropped as a forward jump.
    Otherwise the single's time is ``P + d``, P takes that time and the forward-jump count is cleared.
 #. A single whose local index has bit 10 set is dropped as a bad crystal.
 #. A single accepted in cycle c whose time is before the floor F(c) is dropped as late.
 #. Any other single is written to the link's FIFO and counted as accepted.
 
 Out-of-order beats and forward jumps are counted together (``COUNT[4]``) and leave P unchanged. A
-step of 2^13 LSB or more cannot come from a module that keeps the heartbeat contract, because its
-consecutive beats are at most 64 ns (2^12 LSB) apart. The 16th forward jump since P was last set
-also clears the time reference, so the link's next heartbeat that is not before P sets P however far
-ahead it is. A single beat corrupted 2^13 LSB or more ahead therefore costs only itself. A module
-whose time really jumps ahead loses at most 16 beats as forward jumps, then its singles up to its
-next heartbeat as having no reference. A module whose time goes backward is recovered only by
-disabling and enabling its link.
+step of 2^14 LSB or more cannot come from a module that keeps the heartbeat contract, because its
+heartbeats are at most 64 ns (2^12 LSB) apart, and the limit still holds when one of its beats is
+lost. A single beat corrupted 2^14 LSB or more ahead therefore costs only itself.
+
+The 16th forward jump since P was last set also clears the time reference, so the link's next
+heartbeat that is not before P and less than 2^40 LSB ahead of it sets P. A module whose time really
+jumps ahead by less than 2^40 LSB loses at most 16 beats as forward jumps, then its singles up to its
+next heartbeat as having no reference. After a larger jump every beat is dropped until P lags M by
+2^36 LSB (about 1 ms) and becomes invalid, and the next heartbeat then sets P. The limit of 2^40
+keeps the singles still stored in the link's FIFO at their own times, because the FIFO restores
+their upper time bits from P. A module whose time goes backward is recovered only by disabling and
+enabling its link.
 
 M is the latest delivered time over all links. It is invalid until the first time is delivered.
 In each cycle c, M(c) is the latest of every time delivered in cycle c and M(c - 1), where a valid
@@ -204,17 +212,25 @@ running link accepts a beat and at least one running link holds ``tvalid`` high 
 ``tready``. The stall advance (just under one clock period) keeps a silent link from holding the
 merge while every live link's FIFO is full.
 
-A link that runs in cycle c is backlogged in cycle c when its ``tvalid`` is high and either its
-``tready`` is low in cycle c or it was backlogged in cycle c - 1. A backlog thus begins in a cycle in
-which the link holds ``tvalid`` high against a low ``tready``, and ends in the first later cycle in
-which ``tvalid`` is low. The singles of a backlogged link are waiting in the module behind
-back-pressure from the block, so they are not late.
+The singles of a link that was held off by a low ``tready`` wait in the module, and they are not
+late while the link catches up. A link that runs in cycle c is backlogged in cycle c if it holds
+``tvalid`` high against a low ``tready`` in cycle c, or if it was backlogged in cycle c - 1 and the
+backlog did not end in cycle c - 1. A backlog ends in cycle c in either of two cases:
+
+* The link delivers a time in cycle c that is not before M(c - Lag) - S(c), or any time while
+  M(c - Lag) is invalid. The link has then caught up.
+* ``tvalid`` has been low in each of the 16 cycles c - 15 to c. This keeps a dead module from
+  holding the merge.
+
+A module must keep ``tvalid`` high, apart from gaps shorter than 16 cycles, while it holds beats that
+a low ``tready`` held back. Otherwise its backlog can end early and its queued singles can be dropped
+as late.
 
 Each running link has a floor F. For a link that starts running in cycle c0, F(c0 - 1) is
 M(c0 - Lag). In every cycle c in which the link runs, F(c) is F(c - 1) if the link is backlogged in
 cycle c, and otherwise the later of F(c - 1) and M(c - Lag) - S(c). An invalid M leaves F unchanged,
-and an invalid F makes no single late. F never decreases, so lowering ``SKEW`` takes effect only as
-M moves on.
+and an invalid F makes no single late. F never decreases. Lowering ``SKEW`` therefore raises the
+floors of the links that are not backlogged at once, and raising it takes effect only as M moves on.
 
 The skew of a single accepted in cycle c is the latest time delivered by any link before cycle c,
 minus the single's time. A single is later than the skew bound when its skew exceeds S. While
@@ -435,10 +451,10 @@ effect. Reserved bits read as zero.
      - snapshot of beats lost on link n (format, no reference, bad crystal, late, out of order,
        heartbeats included, and singles discarded at disable)
 
-Writes to ``LINK_ENABLE`` take effect in the next cycle. ``RING_BASE_*`` and ``RING_SIZE`` are
-written after reset, before any link is enabled. Software writes the active bank and the active
-table bank only while no single is in the pipeline. A table access that meets a calibration read on
-the active bank is lost.
+Writes to ``LINK_ENABLE`` start and stop links in the cycles given in Link enable. ``RING_BASE_*``
+and ``RING_SIZE`` are written after reset, before any link is enabled. Software writes the active
+bank and the active table bank only while no single is in the pipeline. A table access that meets a
+calibration read on the active bank is lost.
 
 Per-epoch banks
 ~~~~~~~~~~~~~~~

@@ -92,7 +92,7 @@ cycle c, which is in the capture register in cycle c + 1.
    * - extension
      - c + 1
      - ``check_*_q``, P
-     - reference check against ``lag_limit_q`` (48-bit compare), beat kind, heartbeat step
+     - lag check of P against ``lag_limit_q`` (48-bit compare), beat kind, heartbeat step
        ``h - P`` (48-bit subtract), single step and time extension (37-bit subtract), crystal range,
        forward-jump count, update of P
    * - floor check
@@ -122,8 +122,11 @@ the FIFO then delivers one single per cycle. The head is a register (``head_o``)
 no RAM output path.
 
 The FIFO stores bits 40:0 of the time. On read, the upper seven bits are restored from the current
-P as ``{P[47:41], low}``, less 2^41 when the stored low bits exceed P[40:0]. This is exact because
-every stored single is at most P and the FIFO never spans 2^40 LSB.
+P as ``{P[47:41], low}``, less 2^41 when the stored low bits exceed P[40:0]. This is exact while
+every stored single is at most P and less than 2^41 LSB behind it. A heartbeat that follows a run of
+forward jumps moves P by less than 2^40 LSB, and a P that lags M by 2^36 LSB is dropped only long
+after its singles have left, so P keeps that distance to every stored single. P keeps its value
+while it is invalid, because the restore still reads it.
 
 Flow control
 ~~~~~~~~~~~~
@@ -176,9 +179,12 @@ interface rules. Each stage holds one subtract or one compare.
 
 The floor register serves the late check. While the link runs and is not backlogged, it takes
 ``M - S`` whenever that is later, in every cycle and whatever the FIFO holds. While the link joins
-it follows M. The backlogged flag is a register with the port rule
-``tvalid_i && (!tready_o || backlogged)`` for a link that runs in the next cycle, so the floor of
-cycle c + 1 already knows whether the link was backlogged in cycle c.
+it follows M. The floor register holds F(c) in cycle c + 2, so the backlog of cycle c is formed in
+cycle c + 1 (``backlogged``). It is set by ``blocked_q`` and otherwise kept from cycle c - 1
+(``backlogged_q``) unless that backlog ended. The end is known in time. ``caught_up`` compares the P
+written by the beat of cycle c - 1 with the M - S of cycle c - 1, delayed once more in
+``catch_up_q``, and ``idle_count_q`` counts cycles of low ``tvalid_i`` one cycle behind the port and
+saturates at 16. The compare feeds only the enable of the floor, beside the floor's own compare.
 
 The watermark the link offers is a separate register (``offer_q``), because a floor raised while
 singles are stored can be later than those singles. A candidate ``max(floor, P)`` is registered
@@ -196,11 +202,14 @@ watermark from falling.
 Time reference
 ~~~~~~~~~~~~~~
 
-The reference is checked only when a beat is handled, against ``lag_limit_q`` (``M - 2^36``) and the
-P before the beat, so a silent link keeps its P until its next beat. Because ``last_arrival_o`` is
-valid only for the cycle after P moves, a stale P never reaches M. The forward-jump count saturates
-at 16, where the reference is cleared. A heartbeat then sets P if it is not before P, so P never
-falls while the link runs.
+P is checked in every running cycle against ``lag_limit_q`` (``M - 2^36``), whether or not a beat
+arrives. A P that lags is made invalid and the reference is cleared, before the beat of that cycle
+is handled, so a link that stays silent past the 2^47 compare range still takes its next heartbeat.
+Because ``last_arrival_o`` is valid only for the cycle after P moves, a stale P never reaches M.
+
+The forward-jump count saturates at 16, where the reference is cleared. A heartbeat then sets P if it
+is not before P and less than 2^40 LSB ahead of it (``heartbeat_far`` reads bits 46:40 of the same
+subtract as the 2^14 step limit), so P never falls while it is valid.
 
 Link enable
 ~~~~~~~~~~~
@@ -390,10 +399,12 @@ Cover points
      - a forward jump of a single or of a heartbeat
    * - ``cov_ingress_jump_limit``
      - the 16th forward jump clears the reference
-   * - ``cov_ingress_lag_lost``
-     - a beat finds its link more than 2^36 LSB behind M
-   * - ``cov_ingress_backlogged``
-     - a backlog ends with ``tvalid_i`` low
+   * - ``cov_ingress_far_jump``
+     - a heartbeat 2^40 LSB or more ahead after the 16th forward jump
+   * - ``cov_ingress_lag_lost``, ``cov_ingress_lag_lost_silent``
+     - P falls more than 2^36 LSB behind M in a cycle with a beat, and in one without
+   * - ``cov_ingress_backlog_caught_up``, ``cov_ingress_backlog_idle``
+     - a backlog ends when the link catches up with M - S, and after 16 cycles of low ``tvalid_i``
    * - ``cov_ingress_join``, ``cov_ingress_join_held``
      - a link starts running, and an enabled link waits for its quiet count
    * - ``cov_merge_stall_advance``
@@ -447,3 +458,33 @@ jumps of both kinds and, rarely, real jumps of their module time. Links are enab
 random, and the output is held for long spells, so that links are backlogged and stall cycles occur.
 One run moves a module time ahead by more than 2^36 LSB, so that the other links lose their
 reference by lag.
+
+Directed runs at S = 2 us use clean traffic at 42.5 Mcps per link, with modules that queue their
+beats while ``tready_o`` is low. Each run also checks that the singles of every link leave the merge
+in the order and with the times they were accepted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - option
+     - case
+     - check
+   * - ``--hold-bubble``
+     - link 0 lags by 1.9 us, the output is held for 4 us, and the link that filled first drops
+       ``tvalid_i`` for one cycle three times while it drains
+     - no single is late
+   * - ``--filler``
+     - link 0 keeps ``tvalid_i`` high with heartbeats, is held off once, then slows until it lags
+       by 3 us
+     - its singles are late, and every single leaves before M passes it by more than S + 2^14 LSB
+   * - ``--stored-jump``
+     - link 0 holds 70 or more singles behind the lagging links when its module time jumps by
+       2^41 + 2^35 LSB
+     - the stored singles leave with their own times
+   * - ``--silent-wrap``
+     - link 0 is silent while link 1 moves ahead by 130 real jumps of just under 2^40 LSB, more
+       than 2^47 + 2^40 LSB in all
+     - the first heartbeat of link 0 afterwards sets P
+   * - ``--heartbeat-gap``
+     - a heartbeat-only link at exactly 64 ns, with one beat of a reserved kind
+     - exactly one beat is dropped

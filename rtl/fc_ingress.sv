@@ -33,10 +33,13 @@ module fc_ingress
   localparam int unsigned QuietW = $clog2(QuietCycles) + 1;
   localparam int unsigned UpperW = TimeW - LowTimeW;
   localparam int unsigned RestoreW = TimeW - FifoTimeW;
-  localparam int unsigned StepW = 13;
+  localparam int unsigned StepW = 14;
+  localparam int unsigned RecoverStepW = 40;
   localparam int unsigned JumpLimit = 16;
   localparam int unsigned JumpW = $clog2(JumpLimit);
   localparam int unsigned LagLimitW = 36;
+  localparam int unsigned IdleCycles = 16;
+  localparam int unsigned IdleW = $clog2(IdleCycles) + 1;
 
   typedef enum logic [2:0] {
     LinkOff,
@@ -62,6 +65,15 @@ module fc_ingress
   logic                                tready_q;
   logic                                arrival_q;
   logic                                blocked_q;
+
+  // backlog
+  logic                                tvalid_q;
+  logic            [        IdleW-1:0] idle_count_q;
+  logic                                idle_end;
+  wmark_t                              catch_up_q;
+  logic                                caught_up;
+  logic                                backlog_end;
+  logic                                backlogged;
   logic                                backlogged_q;
 
   // time extension
@@ -73,6 +85,7 @@ module fc_ingress
   logic                                reference_q;
   logic                                reference_d;
   logic                                reference_kept;
+  logic                                previous_kept;
   logic                                previous_valid_q;
   logic                                previous_valid_d;
   time_t                               previous_q;
@@ -83,6 +96,7 @@ module fc_ingress
   time_t                               heartbeat_step;
   logic                                heartbeat_early;
   logic                                heartbeat_jump;
+  logic                                heartbeat_far;
   logic                                single_jump;
   logic                                forward_jump;
   logic            [          JumpW:0] jump_count_q;
@@ -236,12 +250,35 @@ module fc_ingress
   assign arrival_o = arrival_q;
   assign blocked_o = blocked_q;
 
-  // a link that was held off keeps its backlog in the module, which is not late
+  // backlog, kept until the link catches up with M - S or its tvalid stays low
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tvalid_q <= 1'b0;
+      idle_count_q <= '0;
+    end else begin
+      tvalid_q <= tvalid_i;
+      if (tvalid_q) begin
+        idle_count_q <= '0;
+      end else if (!idle_end) begin
+        idle_count_q <= idle_count_q + 1'b1;
+      end
+    end
+  end
+
+  assign idle_end = idle_count_q[IdleW-1];
+
+  // the P written two cycles ago against the M - S that its floor used
+  assign caught_up = previous_update_q && (!catch_up_q.valid || !time_before(
+      previous_q, catch_up_q.value
+  ));
+  assign backlog_end = caught_up || idle_end;
+  assign backlogged = running && (blocked_q || (backlogged_q && !backlog_end));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       backlogged_q <= 1'b0;
     end else begin
-      backlogged_q <= run_next && tvalid_i && (!tready_q || backlogged_q);
+      backlogged_q <= backlogged;
     end
   end
 
@@ -255,11 +292,15 @@ module fc_ingress
   };
   assign single_jump = low_diff[LowTimeW-2:StepW] != '0;
   assign heartbeat_step = heartbeat_in.module_time - previous_q;
-  assign heartbeat_early = previous_valid_q && heartbeat_step[TimeW-1];
+  assign heartbeat_early = previous_kept && heartbeat_step[TimeW-1];
   assign heartbeat_jump = !heartbeat_step[TimeW-1] && heartbeat_step[TimeW-2:StepW] != '0;
+  assign heartbeat_far = !heartbeat_step[TimeW-1] && heartbeat_step[TimeW-2:RecoverStepW] != '0;
 
-  // the reference is checked against M before the beat is handled
-  assign lag_lost = reference_q && lag_limit_q.valid && time_before(previous_q, lag_limit_q.value);
+  // P is checked against M in every cycle, before the beat is handled
+  assign lag_lost = previous_valid_q && lag_limit_q.valid && time_before(
+      previous_q, lag_limit_q.value
+  );
+  assign previous_kept = previous_valid_q && !lag_lost;
   assign reference_kept = reference_q && !lag_lost;
 
   always_comb begin
@@ -271,17 +312,20 @@ module fc_ingress
     previous_update = 1'b0;
     forward_jump = 1'b0;
     write_request = 1'b0;
+    if (running) begin
+      previous_valid_d = previous_kept;
+      reference_d = reference_kept;
+    end
     if (beat_valid_q) begin
       if (!running) begin
         early_stat.disabled = 1'b1;
       end else begin
-        reference_d = reference_kept;
         if (single_in.kind == BeatReserved2 || single_in.kind == BeatReserved3) begin
           early_stat.format = 1'b1;
         end else if (single_in.kind == BeatHeartbeat) begin
           if (heartbeat_early) begin
             early_stat.out_of_order = 1'b1;
-          end else if (reference_kept && heartbeat_jump) begin
+          end else if (reference_kept ? heartbeat_jump : previous_kept && heartbeat_far) begin
             forward_jump = 1'b1;
           end else begin
             previous_update = 1'b1;
@@ -306,9 +350,12 @@ module fc_ingress
     end
 
     // a run of forward jumps means the module time really moved, so the next heartbeat is taken
+    // unless it is so far ahead that stored singles would take the wrong upper time bits
     if (forward_jump) begin
       early_stat.out_of_order = 1'b1;
-      jump_count_d = jump_count_q + 1'b1;
+      if (jump_count_q != (JumpW + 1)'(JumpLimit)) begin
+        jump_count_d = jump_count_q + 1'b1;
+      end
       if (jump_count_q == (JumpW + 1)'(JumpLimit - 1)) begin
         reference_d = 1'b0;
       end
@@ -501,8 +548,10 @@ module fc_ingress
       latest_q <= '0;
       latest_back_q <= '0;
       lag_limit_q <= '0;
+      catch_up_q <= '0;
     end else begin
       latest_q <= latest_i;
+      catch_up_q <= latest_back_q;
       latest_back_q.valid <= latest_q.valid;
       latest_back_q.value <= latest_q.value - TimeW'(skew_i);
       lag_limit_q.valid <= latest_q.valid;
@@ -513,7 +562,7 @@ module fc_ingress
   end
 
   // floor, raised every cycle unless backlogged
-  assign floor_raise = !backlogged_q && latest_back_q.valid && (!floor_q.valid || time_before(
+  assign floor_raise = !backlogged && latest_back_q.valid && (!floor_q.valid || time_before(
       floor_q.value, latest_back_q.value
   ));
 
@@ -599,8 +648,11 @@ module fc_ingress
   `FC_COVER(cov_ingress_single_jump, forward_jump && single_in.kind == BeatSingle)
   `FC_COVER(cov_ingress_heartbeat_jump, forward_jump && single_in.kind == BeatHeartbeat)
   `FC_COVER(cov_ingress_jump_limit, forward_jump && !reference_d)
+  `FC_COVER(cov_ingress_far_jump, forward_jump && !reference_kept)
   `FC_COVER(cov_ingress_lag_lost, beat_valid_q && running && lag_lost)
-  `FC_COVER(cov_ingress_backlogged, backlogged_q && !tvalid_i)
+  `FC_COVER(cov_ingress_lag_lost_silent, !beat_valid_q && running && lag_lost)
+  `FC_COVER(cov_ingress_backlog_caught_up, backlogged_q && caught_up && !blocked_q)
+  `FC_COVER(cov_ingress_backlog_idle, backlogged_q && idle_end && !blocked_q)
   `FC_COVER(cov_ingress_join, state_q == LinkJoin && state_d == LinkRun)
   `FC_COVER(cov_ingress_join_held, state_q == LinkOff && enable_i && !quiet)
 

@@ -84,6 +84,13 @@ run_links 4 --seed=5 --cycles=100000 --giant +verilator+seed+5
 run_links 32 --seed=6 --cycles=60000 +verilator+seed+6
 run_links 32 --seed=7 --cycles=60000 --skew=128000 +verilator+seed+7
 
+# backlogs, real jumps, long silence and a lost heartbeat, at the 2 us skew bound
+run_links 4 --seed=8 --cycles=12000 --skew=128000 --hold-bubble +verilator+seed+8
+run_links 4 --seed=9 --cycles=30000 --skew=128000 --filler +verilator+seed+9
+run_links 4 --seed=10 --cycles=8000 --skew=128000 --stored-jump +verilator+seed+10
+run_links 4 --seed=11 --cycles=14000 --skew=128000 --silent-wrap +verilator+seed+11
+run_links 4 --seed=12 --cycles=5000 --skew=128000 --heartbeat-gap +verilator+seed+12
+
 if [ "$status" -ne 0 ]; then
   echo "merge unit test FAILED"
 else

@@ -21,9 +21,12 @@ constexpr int kLinks = NUM_LINKS;
 constexpr uint64_t kTimeMask = (uint64_t{1} << 48) - 1;
 constexpr uint64_t kCycleTime = 150;
 constexpr uint64_t kStallAdvance = 150;
-constexpr uint64_t kStepLimit = uint64_t{1} << 13;
+constexpr uint64_t kStepLimit = uint64_t{1} << 14;
+constexpr uint64_t kRecoverLimit = uint64_t{1} << 40;
 constexpr uint64_t kLagLimit = uint64_t{1} << 36;
 constexpr int kJumpLimit = 16;
+constexpr int kIdleLimit = 16;
+constexpr uint64_t kHeartbeatSpacing = 4096;
 constexpr int64_t kRunAfterRise = 64;
 constexpr int64_t kRunAfterStop = 193;
 constexpr int kStatDelay = 3;
@@ -112,7 +115,20 @@ struct Module {
   double rate = 0.5;
   bool enabled = false;
   int toggle_wait = 0;
+
+  // directed runs: beats queue up in the module while tready is low
+  bool queued = false;
+  bool clean = false;
+  bool filler = false;
+  bool silent = false;
+  bool bubble = false;
+  bool heartbeat_only = false;
+  uint64_t next_heartbeat = 0;
+  uint64_t heartbeats_sent = 0;
+  std::deque<uint64_t> queue;
 };
+
+enum class Scenario { kRandom, kHoldBubble, kFiller, kStoredJump, kSilentWrap, kHeartbeatGap };
 
 // the rules of the interface, per link
 struct Link {
@@ -126,6 +142,7 @@ struct Link {
   int jumps = 0;
   Time floor;
   bool backlogged = false;
+  bool backlog_end = false;
 };
 
 struct Config {
@@ -133,6 +150,7 @@ struct Config {
   uint64_t cycles = 100000;
   uint64_t skew = 20000;
   bool giant = false;
+  Scenario scenario = Scenario::kRandom;
   std::string coverage;
 };
 
@@ -142,12 +160,15 @@ class Bench {
       : config_(config), random_(config.seed), context_(new VerilatedContext), dut_(new Vtb_links(context_.get())) {
     modules_.resize(kLinks);
     links_.resize(kLinks);
+    idle_.resize(kLinks, 0);
+    accepted_times_.resize(kLinks);
     for (Module& module : modules_) {
       module.skew = uniform(0, config.skew * 6 / 5);
       module.rate = uniform_real(0.1, 2.4) / kLinks;
       module.enabled = chance(0.8);
     }
     if (config.giant) modules_[0].enabled = true;
+    if (directed()) setup_directed();
   }
 
   int run() {
@@ -159,6 +180,7 @@ class Bench {
     dut_->rst_ni = 1;
     dut_->eval();
     for (cycle_ = 0; cycle_ < config_.cycles && failures_ < 10; cycle_++) step();
+    if (directed()) check_directed();
     std::printf("seed %u links %d: %" PRIu64 " cycles, %" PRIu64 " accepted, %" PRIu64 " late, %" PRIu64
                 " out of order, %" PRIu64 " no reference, %" PRIu64 " lost by lag, %" PRIu64 " stall cycles, %" PRIu64
                 " backlogged cycles, %d failures\n",
@@ -206,12 +228,16 @@ class Bench {
     if (heartbeat_due(module)) {
       module.started = true;
       module.last_heartbeat = now;
+      if (module.clean) {
+        module.last = now;
+        return heartbeat_beat(now);
+      }
       if (chance(0.01)) return heartbeat_beat(now + kStepLimit + uniform(0, uint64_t{1} << 30));
       if (chance(0.005)) return heartbeat_beat(now - uniform(1, 4000));
       module.last = now;
       return heartbeat_beat(now);
     }
-    const double draw = uniform_real(0.0, 1.0);
+    const double draw = module.clean ? 1.0 : uniform_real(0.0, 1.0);
     const uint64_t time = (now - uniform(0, 200)) & kTimeMask;
     const uint64_t in_order = before(time, module.last) ? module.last : time;
     if (draw < 0.005) return (uint64_t{2 + uniform(0, 1)} << 62) | in_order;
@@ -222,6 +248,10 @@ class Bench {
   }
 
   void drive() {
+    if (directed()) {
+      drive_directed();
+      return;
+    }
     for (int link = 0; link < kLinks; link++) {
       Module& module = modules_[link];
 
@@ -262,6 +292,172 @@ class Bench {
     }
   }
 
+  bool directed() const { return config_.scenario != Scenario::kRandom; }
+
+  // directed runs, all links enabled from the start with clean queued traffic at 42.5 Mcps
+  void setup_directed() {
+    for (Module& module : modules_) {
+      module = Module{};
+      module.enabled = true;
+      module.queued = true;
+      module.clean = true;
+      module.rate = 0.1;
+    }
+    switch (config_.scenario) {
+      case Scenario::kHoldBubble:
+        modules_[0].skew = 121600;
+        break;
+      case Scenario::kFiller:
+        modules_[0].filler = true;
+        modules_[0].skew = 64000;
+        break;
+      case Scenario::kStoredJump:
+        modules_[0].rate = 0.12;
+        for (int link = 1; link < kLinks; link++) modules_[link].skew = 121600;
+        break;
+      case Scenario::kSilentWrap:
+        modules_[1].filler = true;
+        modules_[1].rate = 0.05;
+        for (int link = 2; link < kLinks; link++) modules_[link].enabled = false;
+        break;
+      case Scenario::kHeartbeatGap:
+        modules_[0].heartbeat_only = true;
+        break;
+      default:
+        break;
+    }
+  }
+
+  void drive_directed() {
+    const uint64_t hold_start = 5000;
+    const uint64_t hold_cycles = 1700;
+    const uint64_t release = hold_start + hold_cycles;
+    dut_->out_ready_i = 1;
+
+    switch (config_.scenario) {
+      case Scenario::kHoldBubble:
+        // the output held for 4 us, then one-cycle bubbles on link 1, whose fifo filled first, while
+        // it still delivers singles queued behind M - S
+        if (cycle_ >= hold_start && cycle_ < release) dut_->out_ready_i = 0;
+        modules_[1].bubble = cycle_ == release + 10 || cycle_ == release + 25 || cycle_ == release + 40;
+        if (modules_[1].bubble) bubble_backlogged_ += links_[1].backlogged;
+        break;
+      case Scenario::kFiller:
+        // one hold to start a backlog, then the module slows until it lags 3 us
+        if (cycle_ >= hold_start && cycle_ < release) dut_->out_ready_i = 0;
+        if (cycle_ >= 12000 && modules_[0].skew < 192000) modules_[0].skew += 50;
+        break;
+      case Scenario::kStoredJump:
+        // a real jump of 2^41 + 2^35 while link 0 holds singles behind the lagging links
+        if (!jumped_ && cycle_ > 3000 && accepted_times_[0].size() >= 70) {
+          modules_[0].skew -= (uint64_t{1} << 41) + (uint64_t{1} << 35);
+          jumped_ = true;
+          stored_at_jump_ = accepted_times_[0].size();
+        }
+        break;
+      case Scenario::kSilentWrap:
+        // link 0 goes silent while link 1 moves on by real jumps past 2^47 + 2^40
+        if (cycle_ == 3000) modules_[0].silent = true;
+        if (cycle_ >= 4000 && (cycle_ - 4000) % 60 == 0 && jumps_done_ < 130) {
+          for (int link = 0; link < 2; link++) modules_[link].skew -= kRecoverLimit - (uint64_t{1} << 30);
+          jumps_done_++;
+        }
+        if (jumps_done_ == 130 && modules_[0].silent && cycle_ % 60 == 30) {
+          modules_[0].silent = false;
+          modules_[0].started = false;
+          modules_[0].last = module_time(modules_[0]);
+          resumed_at_ = cycle_;
+          silent_sets_ = heartbeat_sets_[0];
+        }
+        break;
+      default:
+        break;
+    }
+
+    for (int link = 0; link < kLinks; link++) {
+      Module& module = modules_[link];
+      if (module.heartbeat_only) {
+        // heartbeats exactly 64 ns apart, the 50th replaced by a beat of a reserved kind
+        if (!module.started) {
+          module.started = true;
+          module.next_heartbeat = module_time(module);
+        }
+        if (!before(module_time(module), module.next_heartbeat)) {
+          const uint64_t beat = heartbeat_beat(module.next_heartbeat);
+          module.queue.push_back(module.heartbeats_sent == 50 ? (beat | (uint64_t{2} << 62)) : beat);
+          module.heartbeats_sent++;
+          module.next_heartbeat = (module.next_heartbeat + kHeartbeatSpacing) & kTimeMask;
+        }
+      } else if (!module.silent) {
+        if (heartbeat_due(module) || chance(module.rate)) module.queue.push_back(next_beat(module));
+        if (module.filler && module.queue.empty()) {
+          module.started = true;
+          module.last = later(Time{true, module.last}, Time{true, module_time(module)}).value;
+          module.last_heartbeat = module.last;
+          module.queue.push_back(heartbeat_beat(module.last));
+        }
+      }
+      const bool valid = !module.queue.empty() && !module.bubble;
+      put_bits(dut_->tvalid_i, link, 1, valid ? 1 : 0);
+      put_bits(dut_->tdata_i, link * 64, 64, valid ? module.queue.front() : 0);
+      put_bits(dut_->enable_i, link, 1, module.enabled ? 1 : 0);
+    }
+  }
+
+  void check_output() {
+    const uint64_t time = get_bits(dut_->out_o, 28, 48);
+    const int link = static_cast<int>(get_bits(dut_->out_o, 23, 5));
+    if (config_.scenario == Scenario::kFiller && cycle_ >= 12000) {
+      const uint64_t latest = get_bits(dut_->latest_o, 0, 48);
+      max_wait_ = std::max(max_wait_, (latest - time) & kTimeMask);
+    }
+    if (!directed()) return;
+    if (link >= kLinks || accepted_times_[link].empty()) {
+      fail("output", "link %d single %" PRIx64 " was never accepted", link, time);
+      return;
+    }
+    const uint64_t expected = accepted_times_[link].front();
+    accepted_times_[link].pop_front();
+    if (time != expected) fail("output", "link %d single %" PRIx64 ", expected %" PRIx64, link, time, expected);
+  }
+
+  void check_directed() {
+    switch (config_.scenario) {
+      case Scenario::kHoldBubble:
+        if (bubble_backlogged_ == 0) fail("scenario", "no bubble met a backlog");
+        for (int link = 0; link < kLinks; link++) {
+          if (late_[link] != 0) fail("late", "link %d dropped %" PRIu64 " singles as late", link, late_[link]);
+        }
+        break;
+      case Scenario::kFiller:
+        std::printf("longest merge wait %" PRIu64 " LSB, link 0 late %" PRIu64 "\n", max_wait_, late_[0]);
+        if (late_[0] == 0) fail("late", "link 0 lagging 3 us dropped nothing as late");
+        if (max_wait_ > config_.skew + kStepLimit) fail("wait", "merge waited %" PRIu64 " LSB", max_wait_);
+        break;
+      case Scenario::kStoredJump:
+        std::printf("%" PRIu64 " singles stored at the jump\n", stored_at_jump_);
+        if (stored_at_jump_ < 60) fail("scenario", "no jump with 60 singles stored");
+        if (!accepted_times_[0].empty()) fail("drain", "%zu stored singles never left", accepted_times_[0].size());
+        break;
+      case Scenario::kSilentWrap:
+        if (resumed_at_ == 0) fail("scenario", "link 0 never resumed");
+        if (heartbeat_sets_[0] == silent_sets_) fail("silent", "no heartbeat set P after the silence");
+        break;
+      case Scenario::kHeartbeatGap:
+        std::printf("link 0 dropped %" PRIu64 " beats\n", drops_[0]);
+        if (drops_[0] != 1) fail("gap", "link 0 dropped %" PRIu64 " beats, expected 1", drops_[0]);
+        break;
+      default:
+        break;
+    }
+    for (int link = 0; link < kLinks; link++) {
+      if (config_.scenario != Scenario::kSilentWrap && config_.scenario != Scenario::kFiller &&
+          accepted_times_[link].size() > 600) {
+        fail("drain", "link %d still holds %zu singles", link, accepted_times_[link].size());
+      }
+    }
+  }
+
   Time latest_at(int64_t cycle) const {
     if (cycle < 0 || cycle >= static_cast<int64_t>(latest_.size())) return Time{};
     return latest_[static_cast<size_t>(cycle)];
@@ -287,11 +483,16 @@ class Bench {
 
     apply_rules();
 
+    // singles leaving the merge keep their own times
+    if (dut_->out_valid_o && dut_->out_ready_i) check_output();
+
     // beats taken at the clock edge leave the modules
     for (int link = 0; link < kLinks; link++) {
       Module& module = modules_[link];
       const bool ready = get_bits(dut_->tready_o, link, 1) != 0;
+      const bool valid = get_bits(dut_->tvalid_i, link, 1) != 0;
       if (module.pending && ready) module.pending = false;
+      if (module.queued && valid && ready) module.queue.pop_front();
     }
     tick();
   }
@@ -322,30 +523,36 @@ class Bench {
     Time delivered;
     for (int link = 0; link < kLinks; link++) {
       Link& state = links_[link];
+      idle_[link] = tvalid[link] ? 0 : std::min(idle_[link] + 1, kIdleLimit);
       if (!runs[link]) {
         state = Link{state.rise, state.stop, state.enabled};
         if (tvalid[link] && tready[link]) outcome[link] = kDisabled;
+        if (directed()) accepted_times_[link].clear();
         continue;
       }
 
       // backlog and floor
-      state.backlogged = tvalid[link] && (!tready[link] || state.backlogged);
+      state.backlogged = (tvalid[link] && !tready[link]) || (state.backlogged && !state.backlog_end);
       counts_[6] += state.backlogged;
       if (!state.was_running) state.floor = reference_latest;
       state.was_running = true;
       if (!state.backlogged && reference_latest.valid) {
         state.floor = later(state.floor, Time{true, (reference_latest.value - config_.skew) & kTimeMask});
       }
+      state.backlog_end = idle_[link] >= kIdleLimit;
+
+      // lag check in every running cycle
+      if (state.p_valid && reference_latest.valid &&
+          before(state.p, (reference_latest.value - kLagLimit) & kTimeMask)) {
+        state.p_valid = false;
+        state.reference = false;
+        counts_[4]++;
+      }
       if (!(tvalid[link] && tready[link])) continue;
 
       // one beat
       const uint64_t beat = get_bits(dut_->tdata_i, link * 64, 64);
       const unsigned kind = static_cast<unsigned>(beat >> 62);
-      if (state.reference && reference_latest.valid &&
-          before(state.p, (reference_latest.value - kLagLimit) & kTimeMask)) {
-        state.reference = false;
-        counts_[4]++;
-      }
       bool jump = false;
       bool sets = false;
       uint64_t time = 0;
@@ -356,7 +563,7 @@ class Bench {
         const uint64_t step = (time - state.p) & kTimeMask;
         if (state.p_valid && before(time, state.p)) {
           outcome[link] = kOutOfOrder;
-        } else if (state.reference && step >= kStepLimit) {
+        } else if (state.p_valid && step >= (state.reference ? kStepLimit : kRecoverLimit)) {
           jump = true;
         } else {
           sets = true;
@@ -384,7 +591,7 @@ class Bench {
       }
       if (jump) {
         outcome[link] = kOutOfOrder;
-        if (++state.jumps == kJumpLimit) state.reference = false;
+        if (state.jumps < kJumpLimit && ++state.jumps == kJumpLimit) state.reference = false;
       }
       if (sets) {
         state.p = time;
@@ -392,7 +599,14 @@ class Bench {
         state.reference = true;
         state.jumps = 0;
         delivered = later(delivered, Time{true, time});
+        if (!reference_latest.valid || !before(time, (reference_latest.value - config_.skew) & kTimeMask)) {
+          state.backlog_end = true;
+        }
+        if (kind == 1) heartbeat_sets_[link]++;
       }
+      if (outcome[link] == kAccepted && directed()) accepted_times_[link].push_back(time);
+      if (outcome[link] == kLate) late_[link]++;
+      if (outcome[link] != 0 && outcome[link] != kAccepted) drops_[link]++;
       counts_[0] += outcome[link] == kAccepted;
       counts_[1] += outcome[link] == kLate;
       counts_[2] += outcome[link] == kOutOfOrder;
@@ -417,6 +631,18 @@ class Bench {
   uint64_t cycle_ = 0;
   uint64_t counts_[7] = {};
   int hold_ = 0;
+  std::vector<int> idle_;
+  std::vector<std::deque<uint64_t>> accepted_times_;
+  uint64_t heartbeat_sets_[kLinks] = {};
+  uint64_t late_[kLinks] = {};
+  uint64_t drops_[kLinks] = {};
+  uint64_t bubble_backlogged_ = 0;
+  uint64_t max_wait_ = 0;
+  uint64_t stored_at_jump_ = 0;
+  uint64_t resumed_at_ = 0;
+  uint64_t silent_sets_ = 0;
+  int jumps_done_ = 0;
+  bool jumped_ = false;
   int failures_ = 0;
 };
 
@@ -431,6 +657,11 @@ int main(int argc, char** argv) {
     if (arg.rfind("--cycles=", 0) == 0) config.cycles = std::stoull(arg.substr(9));
     if (arg.rfind("--skew=", 0) == 0) config.skew = std::stoull(arg.substr(7));
     if (arg == "--giant") config.giant = true;
+    if (arg == "--hold-bubble") config.scenario = Scenario::kHoldBubble;
+    if (arg == "--filler") config.scenario = Scenario::kFiller;
+    if (arg == "--stored-jump") config.scenario = Scenario::kStoredJump;
+    if (arg == "--silent-wrap") config.scenario = Scenario::kSilentWrap;
+    if (arg == "--heartbeat-gap") config.scenario = Scenario::kHeartbeatGap;
     if (arg.rfind("--coverage=", 0) == 0) config.coverage = arg.substr(11);
   }
   Bench bench(config);

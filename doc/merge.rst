@@ -181,10 +181,11 @@ The floor register serves the late check. While the link runs and is not backlog
 ``M - S`` whenever that is later, in every cycle and whatever the FIFO holds. While the link joins
 it follows M. The floor register holds F(c) in cycle c + 2, so the backlog of cycle c is formed in
 cycle c + 1 (``backlogged``). It is set by ``blocked_q`` and otherwise kept from cycle c - 1
-(``backlogged_q``) unless that backlog ended. The end is known in time. ``caught_up`` compares the P
-written by the beat of cycle c - 1 with the M - S of cycle c - 1, delayed once more in
-``catch_up_q``, and ``idle_count_q`` counts cycles of low ``tvalid_i`` one cycle behind the port and
-saturates at 16. The compare feeds only the enable of the floor, beside the floor's own compare.
+(``backlogged_q``) unless that backlog ended. Both end conditions of cycle c - 1 are ready in cycle
+c + 1. ``caught_up`` compares the P written by the beat of cycle c - 1 with the M - S of cycle c - 1,
+delayed once more in ``catch_up_q``. ``idle_count_q`` counts the cycles of low ``tvalid_i`` up to
+cycle c - 1 and saturates at 16. The compare feeds only the enable of the floor, beside the floor's
+own compare.
 
 The watermark the link offers is a separate register (``offer_q``), because a floor raised while
 singles are stored can be later than those singles. A candidate ``max(floor, P)`` is registered

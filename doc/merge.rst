@@ -412,7 +412,7 @@ Cover points
      - M advances by a stall
 
 The link bench hits every cover point (measured with ``--coverage-user`` and its ``--coverage=``
-option on seeds 1, 2, 3 and the run past 2^36).
+option on seeds 1, 2, 3, the run past 2^36 and the directed runs).
 
 Unit testbench
 --------------

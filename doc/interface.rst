@@ -199,11 +199,12 @@ lost. A single beat corrupted 2^14 LSB or more ahead therefore costs only itself
 The 16th forward jump since P was last set also clears the time reference, so the link's next
 heartbeat that is not before P and less than 2^40 LSB ahead of it sets P. A module whose time really
 jumps ahead by less than 2^40 LSB loses at most 16 beats as forward jumps, then its singles up to its
-next heartbeat as having no reference. After a larger jump every beat is dropped until P lags M by
-2^36 LSB (about 1 ms) and becomes invalid, and the next heartbeat then sets P. The limit of 2^40
-keeps the singles still stored in the link's FIFO at their own times, because the FIFO restores
-their upper time bits from P. A module whose time goes backward is recovered only by disabling and
-enabling its link.
+next heartbeat as having no reference. After a larger jump every beat is dropped until the other
+links have moved M on by 2^36 LSB (about 1 ms) past P, so that P becomes invalid, and the next
+heartbeat then sets P. A link that runs alone is recovered from such a jump only by disabling and
+enabling it. The limit of 2^40 keeps the singles still stored in the link's FIFO at their own times,
+because the FIFO restores their upper time bits from P. A module whose time goes backward is
+recovered only by disabling and enabling its link.
 
 M is the latest delivered time over all links. It is invalid until the first time is delivered.
 In each cycle c, M(c) is the latest of every time delivered in cycle c and M(c - 1), where a valid
@@ -248,9 +249,9 @@ A module whose time really jumps ahead by more than S breaks the skew bound. Onc
 heartbeat sets P, M follows it, and the singles of the other links are dropped as late until they
 are within S of the new M.
 
-When a link holds no single it offers the merge the later of its floor and P, so a silent link stops
-holding the merge back once it lags M by S. A single is never accepted below a time its link has
-already offered.
+When a link holds no single it offers the merge the later of its floor and P (its floor alone while
+P is invalid), so a silent link stops holding the merge back once it lags M by S. A single is never
+accepted below a time its link has already offered.
 
 Link enable
 ~~~~~~~~~~~

@@ -81,6 +81,7 @@ const char* fate_name(Fate fate) {
     case Fate::kKept: return "kept";
     case Fate::kNoReference: return "no reference";
     case Fate::kOutOfOrder: return "out of order";
+    case Fate::kForwardJump: return "forward jump";
     case Fate::kBadCrystal: return "bad crystal";
     case Fate::kLate: return "late";
     case Fate::kDisabled: return "disabled";
@@ -166,8 +167,11 @@ Model::Model(const Global& global) : global_(global) {
   epoch_banks_.push_back({Version{0, Bank()}});
   epoch_table_.push_back(0);
   for (auto& table : tables_) table.resize(kCrystals);
-  for (int link = 0; link < kMaxLinks; ++link)
+  for (int link = 0; link < kMaxLinks; ++link) {
     links_[link].enabled = (global_.link_enable >> link) & 1;
+    links_[link].running = links_[link].enabled;
+  }
+  skew_ = global_.skew;
   counters_.known.fill(true);
   for (int i : {kCntRecordsDrop, kCntRecordsLost, kCntAxiError}) counters_.known[i] = false;
   apply_build();
@@ -185,7 +189,10 @@ void Model::set_build(uint32_t build_register) {
 // without the histogrammer no increment can be lost, so COUNT[23] is known to stay zero
 void Model::apply_build() {
   global_.num_links = std::clamp(global_.num_links, 1, kMaxLinks);
-  for (int link = global_.num_links; link < kMaxLinks; ++link) links_[link].enabled = false;
+  for (int link = global_.num_links; link < kMaxLinks; ++link) {
+    links_[link].enabled = false;
+    links_[link].running = false;
+  }
   counters_.known[kCntHistLost] = !global_.hist_en;
 }
 
@@ -194,20 +201,101 @@ int64_t Model::unwrap(uint64_t time48) const {
   return ref_unwrapped_ + sign_extend(time48 - uint64_t(ref_unwrapped_), 48);
 }
 
-void Model::update_m() {
-  bool valid = false;
-  int64_t latest = 0;
-  for (int link = 0; link < global_.num_links; ++link) {
-    const LinkState& state = links_[link];
-    if (!state.enabled || !state.p_valid) continue;
-    if (!valid || state.p > latest) latest = state.p;
-    valid = true;
+// link timing
+
+void Model::cycle(uint64_t cycle, uint32_t tvalid, uint32_t tready) {
+  if (!timed_) {
+    timed_ = true;
+    unsigned levels = 0;
+    while ((1 << levels) < global_.num_links) ++levels;
+    lag_ = levels + 6;
+    if (opened_) close_cycle();
+    cycle_ = cycle;
+  } else {
+    close_cycle();
+    while (cycle_ < cycle) {
+      open_cycle(0, ~0u);
+      close_cycle();
+    }
   }
-  if (!valid) return;
-  if (!m_valid_ || latest > m_) m_ = latest;
+  open_cycle(tvalid, tready);
+}
+
+// applies the enables, skew, backlogs, floors and stall of the current cycle
+void Model::open_cycle(uint32_t tvalid, uint32_t tready) {
+  opened_ = true;
+  if (skew_pending_ && cycle_ >= skew_from_) {
+    skew_ = skew_next_;
+    skew_pending_ = false;
+  }
+  int64_t lagged = 0;
+  bool lagged_valid = cycle_ >= lag_ && m_at(cycle_ - lag_, &lagged);
+
+  bool accepted = false;
+  bool held = false;
+  for (int link = 0; link < global_.num_links; ++link) {
+    LinkState& state = links_[link];
+    if (state.enabled && !state.running && cycle_ >= state.start_cycle) {
+      state.running = true;
+      state.reference = false;
+      state.p_valid = false;
+      state.forward_jumps = 0;
+      state.backlogged = false;
+      state.floor_valid = lagged_valid;
+      state.floor = lagged;
+    }
+    if (!state.running) continue;
+    bool valid = (tvalid >> link) & 1;
+    bool ready = (tready >> link) & 1;
+    state.backlogged = valid && (!ready || state.backlogged);
+    accepted |= valid && ready;
+    held |= valid && !ready;
+    if (state.backlogged || !lagged_valid) continue;
+    int64_t candidate = lagged - int64_t(skew_);
+    if (!state.floor_valid || candidate > state.floor) state.floor = candidate;
+    state.floor_valid = true;
+  }
+
+  stall_ = !accepted && held;
+  if (stall_) ++stall_cycles_;
+  if (stall_ && m_valid_) m_ += kStallAdvance;
+}
+
+void Model::close_cycle() {
+  m_history_.push_back(MSample{cycle_, m_valid_, m_});
+  while (m_history_.size() > lag_ + 2) m_history_.pop_front();
+  if (cycle_delivered_valid_ && (!delivered_valid_ || cycle_delivered_ > delivered_))
+    delivered_ = cycle_delivered_;
+  delivered_valid_ |= cycle_delivered_valid_;
+  cycle_delivered_valid_ = false;
+  ++cycle_;
+}
+
+bool Model::m_at(uint64_t cycle, int64_t* time) const {
+  for (auto it = m_history_.rbegin(); it != m_history_.rend(); ++it) {
+    if (it->cycle > cycle) continue;
+    *time = it->time;
+    return it->valid;
+  }
+  return false;
+}
+
+void Model::deliver(LinkState& state, int64_t time) {
+  state.p = time;
+  state.p_valid = true;
+  state.forward_jumps = 0;
+  if (!cycle_delivered_valid_ || time > cycle_delivered_) cycle_delivered_ = time;
+  cycle_delivered_valid_ = true;
+  if (!m_valid_ || time > m_) m_ = time;
   m_valid_ = true;
   ref_valid_ = true;
   ref_unwrapped_ = m_;
+}
+
+void Model::forward_jump(LinkState& state, int link) {
+  ++counters_.global[kCntOutOfOrder];
+  ++counters_.link_loss[link];
+  if (++state.forward_jumps >= kForwardJumpLimit) state.reference = false;
 }
 
 void Model::set_bank(int select, const Bank& bank) {
@@ -228,6 +316,7 @@ void Model::set_table(int select, unsigned crystal, uint64_t entry) {
   tables_[physical][crystal].push_back(TableWrite{seq_, entry});
 }
 
+// a write completed in the current cycle, or before the next beat without cycles
 void Model::set_link_enable(uint32_t mask) {
   for (int link = 0; link < global_.num_links; ++link) {
     LinkState& state = links_[link];
@@ -235,14 +324,20 @@ void Model::set_link_enable(uint32_t mask) {
     if (enable == state.enabled) continue;
     if (!enable && seq_ > 0) warnings_.enable_change_mid_run = true;
     state.enabled = enable;
-    if (enable) {
-      state.reference = false;
-      state.p_valid = false;
-      state.floor_valid = m_valid_;
-      state.floor = m_;
-    }
+    state.running = false;
+    state.start_cycle = timed_ ? cycle_ + kStartCycles : cycle_ + 1;
   }
-  update_m();
+}
+
+void Model::set_skew(uint32_t skew) {
+  global_.skew = skew & 0xFFFFF;
+  skew_pending_ = true;
+  skew_next_ = skew & 0xFFFFF;
+  skew_from_ = cycle_ + 1;
+  if (!opened_) {
+    skew_ = skew_next_;
+    skew_pending_ = false;
+  }
 }
 
 void Model::set_hist_initial(uint64_t addr, uint16_t value) {
@@ -264,8 +359,8 @@ void Model::arm_switch(uint64_t time, bool table_swap, bool new_frame, bool gate
   if (m_valid_ && cut <= m_) {
     int64_t slowest = m_;
     for (int link = 0; link < global_.num_links; ++link)
-      if (links_[link].enabled && links_[link].p_valid) slowest = std::min(slowest, links_[link].p);
-    int64_t merged = std::max(m_ - int64_t(global_.skew), slowest);
+      if (links_[link].running && links_[link].p_valid) slowest = std::min(slowest, links_[link].p);
+    int64_t merged = std::max(m_ - int64_t(skew_), slowest);
     if (cut <= merged) {
       sw.late = true;
       cut = merged;
@@ -308,21 +403,27 @@ void Model::reset() {
 
 void Model::beat(int link, uint64_t tdata) {
   uint64_t seq = seq_++;
+  if (!timed_) {
+    close_cycle();
+    open_cycle(0, ~0u);
+  }
   if (link < 0 || link >= global_.num_links) return;
   LinkState& state = links_[link];
   unsigned kind = unsigned(tdata >> 62);
 
-  if (!state.enabled) {
+  Single single;
+  single.seq = seq;
+  single.cycle = cycle_;
+  single.link = link;
+  single.low_time = tdata & ((uint64_t(1) << 37) - 1);
+  single.local = unsigned((tdata >> 37) & 0x7FF);
+  single.crystal = unsigned(link) * 1024 + (single.local & 0x3FF);
+  single.energy = unsigned((tdata >> 48) & 0xFFF);
+  single.pileup = (tdata >> 61) & 1;
+
+  if (!state.running) {
     ++counters_.global[kCntLinkDisabled];
     if (kind == 0) {
-      Single single;
-      single.seq = seq;
-      single.link = link;
-      single.low_time = tdata & ((uint64_t(1) << 37) - 1);
-      single.local = unsigned((tdata >> 37) & 0x7FF);
-      single.crystal = unsigned(link) * 1024 + (single.local & 0x3FF);
-      single.energy = unsigned((tdata >> 48) & 0xFFF);
-      single.pileup = (tdata >> 61) & 1;
       single.fate = Fate::kDisabled;
       singles_.push_back(single);
       raw_unwrapped_.push_back(0);
@@ -331,10 +432,12 @@ void Model::beat(int link, uint64_t tdata) {
   }
 
   // lost reference
-  if (state.reference && m_valid_) {
-    int64_t lag = m_ - state.p;
-    if (lag > kLag) state.reference = false;
-    if (std::llabs(lag - kLag) < kAmbiguousBand) warnings_.reference_loss_ambiguous = true;
+  int64_t lagged = 0;
+  bool lagged_valid = cycle_ >= lag_ && m_at(cycle_ - lag_, &lagged);
+  if (state.reference && state.p_valid && lagged_valid) {
+    if (state.p < lagged - kLag) state.reference = false;
+    if (!timed_ && std::llabs(lagged - state.p - kLag) < kAmbiguousBand)
+      warnings_.reference_loss_ambiguous = true;
   }
 
   if (kind >= 2) {
@@ -345,54 +448,47 @@ void Model::beat(int link, uint64_t tdata) {
 
   if (kind == 1) {
     uint64_t heartbeat = tdata & kTimeMask;
-    if (!state.reference) {
-      state.reference = true;
-      state.p_valid = true;
-      state.p = unwrap(heartbeat);
-    } else {
+    int64_t time = unwrap(heartbeat);
+    if (state.p_valid) {
       int64_t step = sign_extend(heartbeat - uint64_t(state.p), 48);
       if (step < 0) {
         ++counters_.global[kCntOutOfOrder];
         ++counters_.link_loss[link];
         return;
       }
-      state.p += step;
+      if (state.reference && step >= kForwardLimit) {
+        forward_jump(state, link);
+        return;
+      }
+      time = state.p + step;
     }
-    update_m();
+    state.reference = true;
+    deliver(state, time);
     return;
   }
 
-  Single single;
-  single.seq = seq;
-  single.link = link;
-  single.low_time = tdata & ((uint64_t(1) << 37) - 1);
-  single.local = unsigned((tdata >> 37) & 0x7FF);
-  single.crystal = unsigned(link) * 1024 + (single.local & 0x3FF);
-  single.energy = unsigned((tdata >> 48) & 0xFFF);
-  single.pileup = (tdata >> 61) & 1;
   int64_t raw = 0;
-
   if (!state.reference) {
     single.fate = Fate::kNoReference;
   } else {
     int64_t step = sign_extend(single.low_time - uint64_t(state.p), 37);
-    if (step < 0 || step >= kForwardLimit) {
+    if (step < 0) {
       single.fate = Fate::kOutOfOrder;
+    } else if (step >= kForwardLimit) {
+      single.fate = Fate::kForwardJump;
     } else {
       raw = state.p + step;
       single.raw_time = uint64_t(raw) & kTimeMask;
-      int64_t floor = m_ - int64_t(global_.skew);
-      single.late_margin = raw - floor;
-      bool late = m_valid_ && raw < floor;
-      if (state.floor_valid && raw < state.floor) late = true;
-      state.p = raw;
-      update_m();
+      single.skew_valid = delivered_valid_;
+      single.skew = delivered_ - raw;
+      deliver(state, raw);
       if (single.local >> 10) {
         single.fate = Fate::kBadCrystal;
-      } else {
-        single.late_ambiguous = m_valid_ && std::llabs(single.late_margin) < kAmbiguousBand;
+      } else if (state.floor_valid) {
+        single.late_margin = raw - state.floor;
+        if (raw < state.floor) single.fate = Fate::kLate;
+        single.late_ambiguous = !timed_ && std::llabs(single.late_margin) < kAmbiguousBand;
         if (single.late_ambiguous) ++warnings_.late_ambiguous;
-        if (late) single.fate = Fate::kLate;
       }
     }
   }
@@ -404,10 +500,13 @@ void Model::beat(int link, uint64_t tdata) {
     case Fate::kLate: ++counters_.global[kCntLate]; break;
     default: break;
   }
-  if (single.fate == Fate::kKept)
+  if (single.fate == Fate::kForwardJump) {
+    forward_jump(state, link);
+  } else if (single.fate == Fate::kKept) {
     ++counters_.link_singles[link];
-  else
+  } else {
     ++counters_.link_loss[link];
+  }
   singles_.push_back(single);
   raw_unwrapped_.push_back(raw);
 }
@@ -458,8 +557,8 @@ void Model::calibrate() {
   if (m_valid_) {
     int64_t slowest = m_;
     for (int link = 0; link < global_.num_links; ++link)
-      if (links_[link].enabled && links_[link].p_valid) slowest = std::min(slowest, links_[link].p);
-    final_watermark = std::max(m_ - int64_t(global_.skew), slowest);
+      if (links_[link].running && links_[link].p_valid) slowest = std::min(slowest, links_[link].p);
+    final_watermark = std::max(m_ - int64_t(skew_), slowest);
   }
   int64_t last_raw = merge_order_.empty() ? final_watermark : raw_unwrapped_[merge_order_.back()];
   for (size_t k = 0; k < switches_.size(); ++k)

@@ -3,6 +3,7 @@
 #include <array>
 #include <cstddef>
 #include <cstdint>
+#include <deque>
 #include <functional>
 #include <map>
 #include <string>
@@ -17,8 +18,13 @@ constexpr int kNumCounters = 26;
 constexpr uint64_t kTimeMask = (uint64_t(1) << 48) - 1;
 constexpr uint64_t kAddrMask = (uint64_t(1) << 40) - 1;
 
-// lateness closer than this to the boundary depends on cycle timing
+// without port cycles, lateness closer than this to the boundary depends on cycle timing
 constexpr int64_t kAmbiguousBand = 200 * 64;
+
+// link timing at the ports
+constexpr uint64_t kStartCycles = 193;
+constexpr int64_t kStallAdvance = 150;
+constexpr unsigned kForwardJumpLimit = 16;
 
 enum Counter {
   kCntFormat = 0,
@@ -121,6 +127,7 @@ enum class Fate {
   kKept,            // reached the sorter
   kNoReference,
   kOutOfOrder,
+  kForwardJump,
   kBadCrystal,
   kLate,
   kDisabled,        // beat on a disabled link
@@ -142,9 +149,16 @@ struct Single {
   bool pileup = false;
   Fate fate = Fate::kKept;
 
-  // lateness: raw_time - (M - S) over beats before it, and whether it is inside the band
+  // port cycle in which the beat was handled (its position in the beat order without cycles)
+  uint64_t cycle = 0;
+
+  // lateness: raw_time minus the floor, and without port cycles whether it is inside the band
   int64_t late_margin = 0;
   bool late_ambiguous = false;
+
+  // the latest time delivered before its cycle minus its own time
+  bool skew_valid = false;
+  int64_t skew = 0;
 
   // calibration, valid for singles that left the merge
   unsigned epoch = 0;        // epoch number, the tag is epoch & 1
@@ -258,6 +272,7 @@ class Model {
   void set_bank(int select, const Bank& bank);
   void set_table(int select, unsigned crystal, uint64_t entry);
   void set_link_enable(uint32_t mask);
+  void set_skew(uint32_t skew);
   void set_hist_initial(uint64_t addr, uint16_t value);
   void arm_switch(uint64_t time, bool table_swap, bool new_frame, bool gate, unsigned number);
 
@@ -267,6 +282,11 @@ class Model {
 
   // block reset: everything but the table contents returns to its reset value
   void reset();
+
+  // port facts of one cycle out of reset, given before the beats accepted in that cycle. Once a
+  // model is given cycles, configuration calls take effect as APB writes completed in the last
+  // cycle given. Without cycles every beat is handled in a cycle of its own.
+  void cycle(uint64_t cycle, uint32_t tvalid, uint32_t tready);
 
   // beats in the global acceptance order, ties in one cycle in link order
   void beat(int link, uint64_t tdata);
@@ -298,6 +318,15 @@ class Model {
   bool m_valid() const { return m_valid_; }
   uint64_t m_time() const { return m_ & kTimeMask; }
   uint64_t beats_seen() const { return seq_; }
+  bool timed() const { return timed_; }
+  uint64_t current_cycle() const { return cycle_; }
+  unsigned lag() const { return lag_; }
+  bool link_running(int link) const { return links_[link].running; }
+  bool link_reference(int link) const { return links_[link].reference; }
+  bool link_backlogged(int link) const { return links_[link].backlogged; }
+  bool floor_valid(int link) const { return links_[link].floor_valid; }
+  uint64_t floor_time(int link) const { return uint64_t(links_[link].floor) & kTimeMask; }
+  uint64_t stall_cycles() const { return stall_cycles_; }
 
  private:
   struct Version {
@@ -309,17 +338,30 @@ class Model {
     uint64_t entry;
   };
   struct LinkState {
-    bool enabled = false;
+    bool enabled = false;    // LINK_ENABLE bit
+    bool running = false;
+    uint64_t start_cycle = 0;
     bool reference = false;
     bool p_valid = false;
     int64_t p = 0;           // unwrapped time of the last beat that passed the order check
+    unsigned forward_jumps = 0;
     bool floor_valid = false;
-    int64_t floor = 0;       // set at enable
+    int64_t floor = 0;
+    bool backlogged = false;
+  };
+  struct MSample {
+    uint64_t cycle;
+    bool valid;
+    int64_t time;
   };
 
   void apply_build();
   int64_t unwrap(uint64_t time48) const;
-  void update_m();
+  void open_cycle(uint32_t tvalid, uint32_t tready);
+  void close_cycle();
+  bool m_at(uint64_t cycle, int64_t* time) const;
+  void deliver(LinkState& state, int64_t time);
+  void forward_jump(LinkState& state, int link);
   const Bank& bank_for(unsigned epoch, uint64_t seq) const;
   uint64_t table_for(int physical, unsigned crystal, uint64_t limit, bool* written) const;
 
@@ -339,8 +381,25 @@ class Model {
   bool finished_ = false;
 
   std::array<LinkState, kMaxLinks> links_{};
+
+  // M of the current cycle so far, and of the closed cycles Lag back
+  bool timed_ = false;
+  bool opened_ = false;
+  uint64_t cycle_ = 0;
+  unsigned lag_ = 1;
+  uint32_t skew_ = 0;
+  bool skew_pending_ = false;
+  uint32_t skew_next_ = 0;
+  uint64_t skew_from_ = 0;
+  bool stall_ = false;
+  uint64_t stall_cycles_ = 0;
   bool m_valid_ = false;
   int64_t m_ = 0;
+  std::deque<MSample> m_history_;
+  bool delivered_valid_ = false;
+  int64_t delivered_ = 0;        // latest time delivered before the current cycle
+  bool cycle_delivered_valid_ = false;
+  int64_t cycle_delivered_ = 0;
   bool ref_valid_ = false;
   int64_t ref_unwrapped_ = 0;
 

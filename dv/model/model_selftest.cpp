@@ -44,6 +44,12 @@ uint64_t single_beat(uint64_t time, unsigned local, unsigned energy, bool pileup
 
 uint64_t heartbeat(uint64_t time) { return (uint64_t(1) << 62) | (time & kTimeMask); }
 
+// heartbeats 64 ns apart after from, up to and including to, as a module sends them
+void heartbeats(Model& model, int link, uint64_t from, uint64_t to) {
+  for (uint64_t time = from + 64 * kNs; time < to; time += 64 * kNs) model.beat(link, heartbeat(time));
+  model.beat(link, heartbeat(to));
+}
+
 unsigned local_index(unsigned ring, unsigned offset) { return (ring << 4) | offset; }
 
 unsigned global_index(unsigned link, unsigned ring, unsigned offset) {
@@ -69,6 +75,7 @@ Bank open_bank(unsigned policy) {
 struct Scan {
   Model model;
   std::array<uint64_t, kMaxLinks> last_time{};
+  bool started = false;
 
   explicit Scan(const Bank& bank, uint64_t start = kStart) : model(make_global()) {
     model.set_bank(kActive, bank);
@@ -89,17 +96,25 @@ struct Scan {
 
   void all_heartbeats(uint64_t time) {
     for (int link = 0; link < kMaxLinks; ++link) {
+      if (started) keep_alive(unsigned(link), time - 1);
       model.beat(link, heartbeat(time));
       last_time[link] = time & kTimeMask;
     }
+    started = true;
   }
 
-  // a heartbeat ahead of a single that would break the 64 ns heartbeat contract. Times behind
-  // the link are left alone, so tests can still send out-of-order beats.
+  // heartbeats at most 64 ns apart up to a single that would break the heartbeat contract.
+  // Times behind the link are left alone, so tests can still send out-of-order beats.
   void keep_alive(unsigned link, uint64_t time) {
     uint64_t step = (time - last_time[link]) & kTimeMask;
     if (step >> 47) return;
-    if (step >= 64 * kNs) model.beat(int(link), heartbeat(time));
+    while (step >= 64 * kNs) {
+      uint64_t next = (last_time[link] + 64 * kNs) & kTimeMask;
+      model.beat(int(link), heartbeat(next));
+      last_time[link] = next;
+      step -= 64 * kNs;
+    }
+    if (step >= 32 * kNs) model.beat(int(link), heartbeat(time));
     last_time[link] = time & kTimeMask;
   }
 
@@ -464,10 +479,13 @@ void test_forward_jump() {
     scan.model.beat(1, single_beat(kStart + (uint64_t(1) << 36) - 1, 0, 511));
     scan.model.beat(2, single_beat(kStart + 20000, 0x400, 511));
 
-    // a heartbeat far ahead is taken, and the next single extends from it
-    scan.model.beat(3, heartbeat(kStart + 50000));
-    scan.model.beat(3, single_beat(kStart + 50010, 0, 511));
-    EXPECT_EQ(scan.model.m_time(), kStart + 50010);
+    // a heartbeat 2^13 ahead is a forward jump too, and the next single extends from the old P
+    scan.model.beat(3, heartbeat(kStart + 8191));
+    scan.model.beat(3, heartbeat(kStart + 8191 + 8192));
+    EXPECT_EQ(scan.model.m_time(), kStart + 9191);
+    scan.model.beat(3, single_beat(kStart + 8191 + 10, 0, 511));
+    scan.last_time[0] = kStart + 9191;
+    scan.last_time[3] = kStart + 8201;
     scan.end(kStart + 20000 * kNs);
 
     const auto& singles = scan.model.singles();
@@ -475,22 +493,61 @@ void test_forward_jump() {
     if (singles.size() == 6) {
       EXPECT_TRUE(singles[0].fate == Fate::kKept);
       EXPECT_EQ(singles[0].raw_time, kStart + 8191);
-      EXPECT_TRUE(singles[1].fate == Fate::kOutOfOrder);
+      EXPECT_TRUE(singles[1].fate == Fate::kForwardJump);
       EXPECT_TRUE(singles[2].fate == Fate::kKept);
       EXPECT_EQ(singles[2].raw_time, kStart + 9191);
-      EXPECT_TRUE(singles[3].fate == Fate::kOutOfOrder);
-      EXPECT_TRUE(singles[4].fate == Fate::kOutOfOrder);
+      EXPECT_TRUE(singles[3].fate == Fate::kForwardJump);
+      EXPECT_TRUE(singles[4].fate == Fate::kForwardJump);
       EXPECT_TRUE(singles[5].fate == Fate::kKept);
-      EXPECT_EQ(singles[5].raw_time, kStart + 50010);
+      EXPECT_EQ(singles[5].raw_time, kStart + 8201);
     }
-    EXPECT_EQ(scan.count(kCntOutOfOrder), 3);
+    EXPECT_EQ(scan.count(kCntOutOfOrder), 4);
     EXPECT_EQ(scan.count(kCntBadCrystal), 0);
     EXPECT_EQ(scan.count(kCntMerged), 3);
     EXPECT_EQ(scan.model.counters().link_loss[0], 1);
     EXPECT_EQ(scan.model.counters().link_singles[0], 2);
     EXPECT_EQ(scan.model.counters().link_loss[1], 1);
     EXPECT_EQ(scan.model.counters().link_loss[2], 1);
+    EXPECT_EQ(scan.model.counters().link_loss[3], 1);
     EXPECT_EQ(scan.model.irq_raw() & 0x80u, 0x80u);
+  }
+
+  // the 16th forward jump since P was set clears the reference, and the next heartbeat not
+  // before P is taken however far ahead it is
+  {
+    Scan scan(bank);
+    uint64_t ahead = kStart + 1000000 * kNs;
+    for (int i = 0; i < 15; ++i) scan.model.beat(0, heartbeat(ahead + uint64_t(i)));
+    EXPECT_TRUE(scan.model.link_reference(0));
+    scan.model.beat(0, single_beat(kStart + 100, 0, 511));
+    for (int i = 0; i < 15; ++i) scan.model.beat(0, single_beat(ahead + uint64_t(i), 0, 511));
+    EXPECT_TRUE(scan.model.link_reference(0));
+    scan.model.beat(0, heartbeat(ahead + 20));
+    EXPECT_TRUE(!scan.model.link_reference(0));
+    scan.model.beat(0, single_beat(ahead + 30, 0, 511));
+    scan.model.beat(0, heartbeat(kStart + 50));
+    scan.model.beat(0, heartbeat(ahead + 40));
+    EXPECT_TRUE(scan.model.link_reference(0));
+    EXPECT_EQ(scan.model.m_time(), ahead + 40);
+    scan.model.beat(0, single_beat(ahead + 50, 0, 511));
+
+    // link 1, 1 ms behind the new M, is now late
+    scan.model.beat(1, single_beat(kStart + 200, 0, 511));
+    const auto& singles = scan.model.singles();
+    EXPECT_EQ(singles.size(), 19u);
+    if (singles.size() == 19) {
+      EXPECT_TRUE(singles[0].fate == Fate::kKept);
+      for (int i = 1; i < 16; ++i) EXPECT_TRUE(singles[i].fate == Fate::kForwardJump);
+      EXPECT_TRUE(singles[16].fate == Fate::kNoReference);
+      EXPECT_TRUE(singles[17].fate == Fate::kKept);
+      EXPECT_EQ(singles[17].raw_time, ahead + 50);
+      EXPECT_TRUE(singles[18].fate == Fate::kLate);
+      EXPECT_TRUE(singles[18].skew_valid);
+      EXPECT_EQ(singles[18].skew, int64_t(ahead + 50 - kStart - 200));
+    }
+    EXPECT_EQ(scan.count(kCntOutOfOrder), 15 + 15 + 1 + 1);
+    EXPECT_EQ(scan.count(kCntNoReference), 1);
+    EXPECT_EQ(scan.count(kCntLate), 1);
   }
 
   // across the 37-bit wrap: P low is 2^37 - 50, so low 8142 is d = 8192 and low 8141 is 8191
@@ -499,11 +556,12 @@ void test_forward_jump() {
     Scan scan(bank, start);
     scan.model.beat(0, single_beat(8142, 0, 511));
     scan.model.beat(0, single_beat(8141, 0, 511));
+    scan.last_time[0] = (uint64_t(3) << 37) + 8141;
     scan.end(start + 20000 * kNs);
     const auto& singles = scan.model.singles();
     EXPECT_EQ(singles.size(), 2u);
     if (singles.size() == 2) {
-      EXPECT_TRUE(singles[0].fate == Fate::kOutOfOrder);
+      EXPECT_TRUE(singles[0].fate == Fate::kForwardJump);
       EXPECT_TRUE(singles[1].fate == Fate::kKept);
       EXPECT_EQ(singles[1].raw_time, (uint64_t(3) << 37) + 8141);
     }
@@ -519,7 +577,7 @@ void test_late() {
   uint64_t skew = 128000;
 
   // link 1 runs 5 us ahead; link 0 sends 1.5 us behind and 0.5 us ahead of M - S
-  scan.model.beat(1, heartbeat(kStart + 5000 * kNs));
+  heartbeats(scan.model, 1, kStart, kStart + 5000 * kNs);
   scan.single(0, 0, 0, kStart + 5000 * kNs - skew - 1500 * kNs);
   scan.single(0, 0, 0, kStart + 5000 * kNs - skew + 500 * kNs);
   scan.end(kStart + 20000 * kNs);
@@ -535,7 +593,7 @@ void test_late() {
 
   // within 200 ns of the boundary is flagged
   Scan band(bank);
-  band.model.beat(1, heartbeat(kStart + 5000 * kNs));
+  heartbeats(band.model, 1, kStart, kStart + 5000 * kNs);
   band.single(0, 0, 0, kStart + 5000 * kNs - skew - 100 * kNs);
   band.end(kStart + 20000 * kNs);
   EXPECT_TRUE(band.model.singles()[0].late_ambiguous);
@@ -853,10 +911,13 @@ void test_links_and_options() {
   Bank bank = open_bank(kTakeAll);
   bank.control = 0xF00;
 
-  // link 0 lags M by more than 2^36 LSB and needs a new heartbeat
+  // link 0 lags M by more than 2^36 LSB and needs a new heartbeat. Link 1 is enabled again so
+  // that its first heartbeat can be far ahead.
   {
     Scan scan(bank);
     uint64_t ahead = kStart + (uint64_t(1) << 36) + 1000;
+    scan.model.set_link_enable(0xFFFFFFFDu);
+    scan.model.set_link_enable(0xFFFFFFFFu);
     scan.model.beat(1, heartbeat(ahead));
     scan.single(0, 0, 0, kStart + 10);
     scan.model.beat(0, heartbeat(ahead - 100));
@@ -884,7 +945,7 @@ void test_links_and_options() {
     model.beat(2, single_beat(kStart + 10, 0, 511));
     model.beat(2, heartbeat(kStart + 20));
     model.beat(2, single_beat(kStart + 30, 0, 511));
-    model.beat(2, heartbeat(kStart + 1000 * kNs + 100));
+    heartbeats(model, 2, kStart + 30, kStart + 1000 * kNs + 100);
     model.beat(2, single_beat(kStart + 1000 * kNs + 200, 0, 511));
     model.finish();
     const auto& singles = model.singles();
@@ -912,7 +973,7 @@ void test_links_and_options() {
     model.beat(0, single_beat(t0, 0, 511));
     model.beat(16, single_beat(t0 + 20, 0, 511));
     model.arm_switch(t0 + 100 * kNs, false, true, false, 3);
-    for (int link = 0; link < kMaxLinks; ++link) model.beat(link, heartbeat(t0 + 10000 * kNs));
+    for (int link = 0; link < kMaxLinks; ++link) heartbeats(model, link, t0 + 20, t0 + 10000 * kNs);
     model.finish();
     EXPECT_EQ(model.counters().global[kCntPrompts], 1);
     // (o, d) only, because the member at t0 + 20 is not before t_d + D = t0
@@ -979,7 +1040,7 @@ void test_build_options() {
     model.beat(22, single_beat(t2, 0, 511));
 
     model.arm_switch(t2 + 100 * kNs, false, true, false, 3);
-    for (int link = 0; link < kMaxLinks; ++link) model.beat(link, heartbeat(t2 + 10000 * kNs));
+    for (int link = 0; link < kMaxLinks; ++link) heartbeats(model, link, t2, t2 + 10000 * kNs);
     model.finish();
   };
 

@@ -18,8 +18,46 @@ Bench::Bench(uint64_t seed, int link_count)
   h.on_beat = [this](const AcceptedBeat& beat) {
     if (!model) return;
     beat_cycles.push_back(beat.cycle);
+    note_port_time(beat);
     model->beat(beat.link, beat.data);
   };
+  h.on_cycle = [this](uint64_t cycle, uint32_t tvalid, uint32_t tready) {
+    if (model) model->cycle(cycle, tvalid, tready);
+  };
+}
+
+void Bench::note_port_time(const AcceptedBeat& beat) {
+  if (beat.cycle != delivered_cycle_) {
+    if (pending_valid_ && (!delivered_valid_ || pending_ > delivered_)) delivered_ = pending_;
+    delivered_valid_ |= pending_valid_;
+    pending_valid_ = false;
+    delivered_cycle_ = beat.cycle;
+  }
+  bool enabled = (link_mask >> beat.link) & 1;
+  bool single = beat.timed && !beat.heartbeat;
+  port_skew.push_back(enabled && single && delivered_valid_ ? delivered_ - beat.time : kNoSkew);
+  if (!enabled || !beat.timed) return;
+  if (!pending_valid_ || beat.time > pending_) pending_ = beat.time;
+  pending_valid_ = true;
+}
+
+int64_t Bench::max_port_skew() const {
+  int64_t largest = kNoSkew;
+  for (int64_t skew : port_skew) largest = std::max(largest, skew);
+  return largest;
+}
+
+size_t Bench::singles_lost_within_bound() const {
+  size_t lost = 0;
+  const auto& singles = model->singles();
+  size_t next = 0;
+  for (size_t seq = 0; seq < port_skew.size(); seq++) {
+    while (next < singles.size() && singles[next].seq < seq) next++;
+    if (next == singles.size() || singles[next].seq != seq) continue;
+    if (port_skew[seq] == kNoSkew || port_skew[seq] > static_cast<int64_t>(skew_register)) continue;
+    lost += singles[next].fate == fc::Fate::kLate;
+  }
+  return lost;
 }
 
 void Bench::new_model() {
@@ -30,6 +68,9 @@ void Bench::new_model() {
   model = std::make_unique<fc::Model>(global);
   if (build_register) model->set_build(build_register);
   beat_cycles.clear();
+  port_skew.clear();
+  delivered_valid_ = false;
+  pending_valid_ = false;
   active_bank = fc::Bank();
   shadow_bank = fc::Bank();
   link_mask = 0;
@@ -63,13 +104,8 @@ void Bench::set_globals(uint32_t skew, uint32_t flush, uint32_t hist_age) {
   apb.write(regs::kFlush, flush);
   apb.write(regs::kHistAge, hist_age);
   flush_register = flush;
-
-  // the model takes S at construction, so it can only change before any beat
-  if (skew != skew_register) {
-    if (!beat_cycles.empty()) fail("SKEW changed after beats were given to the model");
-    skew_register = skew;
-    new_model();
-  }
+  skew_register = skew;
+  model->set_skew(skew);
 }
 
 void Bench::write_active_bank(const fc::Bank& bank) {
@@ -147,7 +183,7 @@ int64_t Bench::max_skew() const {
 }
 
 int64_t Bench::scan_start(int64_t margin_ns) const {
-  return h.now_time() + cycles_to_lsb(100) + max_skew() +
+  return h.now_time() + cycles_to_lsb(kEnableCycles) + max_skew() +
          static_cast<int64_t>(ns_to_lsb(margin_ns));
 }
 
@@ -267,6 +303,18 @@ void Bench::check(const CheckOptions& options) {
   }
   if (options.require_clean_model && !warnings.clean()) {
     fail("stimulus outside what the model can predict:" + warning_text(warnings));
+  }
+
+  // the full bound must reach the ports, and a single within it is never late
+  int64_t skew_seen = max_port_skew();
+  if (options.full_skew) {
+    const int64_t bound = static_cast<int64_t>(skew_register);
+    if (skew_seen == kNoSkew || skew_seen < bound - 5 * kLsbPerNs) {
+      fail("skew at the ports reached " + std::to_string(skew_seen) + " LSB, not the bound " +
+           std::to_string(bound) + " LSB");
+    }
+    size_t lost = singles_lost_within_bound();
+    if (lost) fail(std::to_string(lost) + " singles within the skew bound are late");
   }
 
   // list mode
@@ -424,8 +472,13 @@ void Bench::check(const CheckOptions& options) {
                              model->singles().size(), model->events().size(), actual_records.size(),
                              latency_.max_ns, latency_.mean_ns);
   if (hist_latency_.count) {
-    std::snprintf(text + length, sizeof text - length, ", histogram max %.0f ns mean %.0f ns",
-                  hist_latency_.max_ns, hist_latency_.mean_ns);
+    length += std::snprintf(text + length, sizeof text - length,
+                            ", histogram max %.0f ns mean %.0f ns", hist_latency_.max_ns,
+                            hist_latency_.mean_ns);
+  }
+  if (skew_seen != kNoSkew) {
+    std::snprintf(text + length, sizeof text - length, ", port skew max %.3f ns",
+                  static_cast<double>(skew_seen) / kLsbPerNs);
   }
   summary = text;
 }

@@ -19,6 +19,8 @@ struct LatencyStats {
 };
 
 struct CheckOptions {
+  // the scan must present the full skew bound at the ports and lose no single within it
+  bool full_skew = false;
   bool records = true;
   bool hist = true;
   bool counters = true;
@@ -46,8 +48,9 @@ class Bench {
   void write_shadow_bank(const fc::Bank& bank);
   void load_table(const std::vector<ScanSingle>& singles, bool active = true);
   void setup_ring(uint64_t base, uint32_t size);
-  // a newly enabled link discards beats for up to 64 cycles, so its module starts later
-  void set_link_enable(uint32_t mask, int64_t first_heartbeat_delay = cycles_to_lsb(100));
+  // a newly enabled link discards beats until it runs, so its module starts later
+  static constexpr int64_t kEnableCycles = fc::kStartCycles + 8;
+  void set_link_enable(uint32_t mask, int64_t first_heartbeat_delay = cycles_to_lsb(kEnableCycles));
   void arm_switch(uint64_t time, uint32_t flags, uint32_t number);
 
   void set_skews(int64_t spread, int64_t lagging_extra = 0, int lagging_link = -1);
@@ -65,6 +68,13 @@ class Bench {
   LatencyStats latency() const { return latency_; }
   LatencyStats hist_latency() const { return hist_latency_; }
   std::string summary;
+
+  // skew at the ports: the latest time delivered by an enabled link in an earlier cycle minus
+  // the single's time, by beat position, or kNoSkew where it was not measured
+  static constexpr int64_t kNoSkew = INT64_MIN;
+  std::vector<int64_t> port_skew;
+  int64_t max_port_skew() const;
+  size_t singles_lost_within_bound() const;
 
   Harness h;
   ApbDriver apb;
@@ -95,6 +105,12 @@ class Bench {
   LatencyStats latency_;
   LatencyStats hist_latency_;
   std::map<uint64_t, uint16_t> preset_;
+  void note_port_time(const AcceptedBeat& beat);
+  bool delivered_valid_ = false;
+  int64_t delivered_ = 0;
+  uint64_t delivered_cycle_ = 0;
+  bool pending_valid_ = false;
+  int64_t pending_ = 0;
   uint64_t next_poll_ = 0;
   std::vector<ScanSingle> queued_;
 };

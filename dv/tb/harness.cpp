@@ -31,6 +31,10 @@ bool LinkDriver::drive(int64_t common_time, std::mt19937_64& rng) {
   int64_t now = module_time(common_time);
   if (now < start_time) return false;
   if (now >= silent_from && now < silent_until) return false;
+  if (jump && !jumped_ && now >= jump_from + jump) {
+    jumped_ = true;
+    next_heartbeat_ = now;
+  }
 
   bool heartbeat_due =
       need_first_heartbeat_ ||
@@ -61,8 +65,9 @@ bool LinkDriver::drive(int64_t common_time, std::mt19937_64& rng) {
 }
 
 void LinkDriver::accepted(uint64_t cycle, std::vector<AcceptedBeat>& log) {
-  log.push_back(
-      AcceptedBeat{cycle, link, presented_.data, presented_.source, presented_heartbeat_});
+  bool timed = presented_heartbeat_ || presented_.kind == BeatKind::kSingle;
+  log.push_back(AcceptedBeat{cycle, link, presented_.data, presented_.source, presented_heartbeat_,
+                             timed, presented_.time});
   presenting_ = false;
 }
 
@@ -176,7 +181,8 @@ void Harness::step() {
 
   // sample before the edge
   check_reset_outputs();
-  uint32_t accepted = tvalid & top_->link_tready_o;
+  uint32_t ready = top_->link_tready_o;
+  uint32_t accepted = tvalid & ready;
   if (rst_n && (tvalid & ~accepted)) {
     stalled_cycles++;
     stalled_beats += static_cast<uint64_t>(__builtin_popcount(tvalid & ~accepted));
@@ -233,6 +239,7 @@ void Harness::step() {
   if (context_->gotError()) fail("RTL assertion or $stop at " + rtl_stop_location);
 
   // consequences of the edge
+  if (rst_n && on_cycle) on_cycle(cycle, tvalid, ready);
   for (int i = 0; i < kMaxLinks; i++) {
     if (!((accepted >> i) & 1)) continue;
     if (first_ready_cycle[i] == 0) first_ready_cycle[i] = cycle;

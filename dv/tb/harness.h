@@ -51,6 +51,9 @@ struct AcceptedBeat {
   uint64_t data;
   int source;
   bool heartbeat;
+  // module time of a driver heartbeat or a queued single, which the ports deliver truthfully
+  bool timed;
+  int64_t time;
 };
 
 class LinkDriver {
@@ -63,6 +66,9 @@ class LinkDriver {
   int64_t silent_until = 0;
   int64_t heartbeat_min = 16 * kLsbPerNs;
   int64_t heartbeat_max = 56 * kLsbPerNs;
+  // the module clock jumps ahead by jump once it reaches jump_from
+  int64_t jump_from = INT64_MAX;
+  int64_t jump = 0;
 
   std::deque<LinkBeat> queue;
 
@@ -72,13 +78,17 @@ class LinkDriver {
   uint64_t data() const { return presented_.data; }
   void accepted(uint64_t cycle, std::vector<AcceptedBeat>& log);
   bool idle() const { return queue.empty() && !presenting_; }
-  int64_t module_time(int64_t common_time) const { return common_time - skew; }
+  int64_t module_time(int64_t common_time) const {
+    int64_t time = common_time - skew;
+    return time >= jump_from ? time + jump : time;
+  }
   int64_t last_heartbeat() const { return last_heartbeat_; }
 
  private:
   bool presenting_ = false;
   bool need_first_heartbeat_ = false;
   bool presented_heartbeat_ = false;
+  bool jumped_ = false;
   LinkBeat presented_;
   int64_t last_heartbeat_ = 0;
   int64_t next_heartbeat_ = 0;
@@ -112,6 +122,8 @@ class Harness {
   AxiMemory memory;
   std::vector<AcceptedBeat> beat_log;
   std::function<void(const AcceptedBeat&)> on_beat;
+  // link handshakes of each cycle out of reset, before the beats of that cycle
+  std::function<void(uint64_t cycle, uint32_t tvalid, uint32_t tready)> on_cycle;
 
   // apb pins, driven by the apb driver
   bool apb_sel = false;

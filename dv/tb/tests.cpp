@@ -867,8 +867,8 @@ std::string test_all_full_silent(const TestArgs& args) {
   bench.apb.write(regs::kLinkEnable, 0x3);
   bench.model->set_link_enable(0x3);
   bench.link_mask = 0x3;
-  bench.h.links[0].start(bench.h.now_time() + cycles_to_lsb(100));
-  shift_times(singles, bench.h.now_time() + cycles_to_lsb(100) + 200 * kNs);
+  bench.h.links[0].start(bench.h.now_time() + cycles_to_lsb(Bench::kEnableCycles));
+  shift_times(singles, bench.h.now_time() + cycles_to_lsb(Bench::kEnableCycles) + 200 * kNs);
   bench.queue(singles);
 
   CheckOptions options;

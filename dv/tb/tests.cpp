@@ -3,6 +3,8 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <map>
+#include <random>
 #include <set>
 #include <sstream>
 
@@ -17,7 +19,7 @@ constexpr uint64_t kHistDelayedBase = 0x0120000000ull;
 constexpr int64_t kNs = kLsbPerNs;
 constexpr int64_t kUs = 1000 * kNs;
 
-// a full-skew spread that stays clear of the late boundary band
+// a spread close to the skew bound
 constexpr int64_t kFullSkew = 1900 * kNs;
 
 // links spread evenly round the ring, so that opposite modules see each other
@@ -369,10 +371,12 @@ std::string test_rate_340(const TestArgs& args) {
   fc::Bank bank = scan_bank();
   bank.control = 0x300;
   configure(bench, bank, singles);
-  bench.set_skews(kFullSkew);
+  bench.set_skews(kSkewBound);
   set_time(bench, 0x00007A5A5A5A0000LL);
   start_scan(bench, singles, mask);
-  std::string summary = finish(bench);
+  CheckOptions options;
+  options.full_skew = true;
+  std::string summary = finish(bench, options);
 
   // no loss anywhere in the block
   for (const fc::Single& single : bench.model->singles()) {
@@ -470,27 +474,20 @@ std::string test_silent_link(const TestArgs& args) {
   int64_t start = bench.scan_start();
   shift_times(singles, start);
 
-  // the backlog arrives when the link resumes, and M then leads it by the skew difference
+  // the backlog arrives when the link resumes, one beat a cycle while M keeps rising
   LinkDriver& link = bench.h.links[silent];
   link.silent_from = start + 3 * kUs - link.skew;
   link.silent_until = link.silent_from + 5 * kUs;
-  int64_t leader = bench.max_skew();
-  for (const auto& other : bench.h.links) {
-    if (((mask >> other.link) & 1) && other.link != silent) leader = std::min(leader, other.skew);
-  }
-  int64_t boundary = link.silent_until + (link.skew - leader) - kSkewBound;
-  std::vector<ScanSingle> kept;
-  size_t late = 0;
-  for (const auto& single : singles) {
-    // the backlog drains one beat a cycle while M keeps rising, so the band reaches further up
-    bool clear = single.raw_time < boundary - 300 * kNs || single.raw_time > boundary + 1000 * kNs;
-    if (single.link == silent && !clear) continue;
-    if (single.link == silent && single.raw_time < boundary) late++;
-    kept.push_back(single);
-  }
-  bench.queue(kept);
+  bench.queue(singles);
   std::string summary = finish(bench);
+  size_t late = 0, kept = 0;
+  for (const auto& single : bench.model->singles()) {
+    if (single.link != silent) continue;
+    late += single.fate == fc::Fate::kLate;
+    kept += single.fate == fc::Fate::kKept && single.raw_time >= static_cast<uint64_t>(link.silent_from);
+  }
   if (!late || bench.last_global[regs::kCntLate] == 0) fail("silent link produced no late singles");
+  if (!kept) fail("silent link kept none of its singles after the silence");
   check_irq(bench, regs::kIrqLinkError, true, "link error");
   return summary + " late=" + std::to_string(late);
 }
@@ -806,32 +803,27 @@ std::string test_link_enable(const TestArgs& args) {
     (single.link == late_link ? late_singles : early).push_back(single);
   bench.queue(early);
 
-  // enable the lagging link 4 us into the scan; it stays quiet for 150 cycles so that the
-  // discard window after enabling holds no beat
+  // enable the lagging link 4 us into the scan, whose module starts once the link runs
   while (bench.h.now_time() < start + 4 * kUs) bench.run(16);
-  int64_t enable_common = bench.h.now_time();
-  bench.set_link_enable(full_mask, cycles_to_lsb(150));
+  bench.set_link_enable(full_mask);
   LinkDriver& link = bench.h.links[late_link];
   int64_t first_time = link.start_time + 50 * kNs;
-  int64_t floor = enable_common;
   std::vector<ScanSingle> kept;
-  size_t late = 0;
   for (const auto& single : late_singles) {
-    if (single.raw_time < first_time) continue;
-    if (std::llabs(single.raw_time - floor) < 400 * kNs) continue;
-    late += single.raw_time < floor;
-    kept.push_back(single);
+    if (single.raw_time >= first_time) kept.push_back(single);
   }
   bench.queue(kept);
-  // the lagging link runs 100 ns inside the skew bound, so its singles sit in the model's
-  // timing band; the block's own M only lags, so a single the model keeps is never late
+
+  // its singles before M at the start are late, and the rest of its lag is inside the bound
   bench.drain();
   bench.model->finish();
+  size_t late = 0, kept_singles = 0;
   for (const auto& single : bench.model->singles()) {
-    if (single.late_ambiguous && single.late_margin < 50 * kNs) {
-      fail("a single of the lagging link is too close to the late boundary");
-    }
+    if (single.link != late_link) continue;
+    late += single.fate == fc::Fate::kLate;
+    kept_singles += single.fate == fc::Fate::kKept;
   }
+  if (!kept_singles) fail("the enabled link kept none of its singles");
   const fc::Warnings& warnings = bench.model->warnings();
   if (warnings.epoch_ambiguous || warnings.reorder_overflow_possible ||
       warnings.reference_loss_ambiguous || warnings.unwritten_table_entries) {
@@ -1049,6 +1041,212 @@ std::string test_epoch_switch(const TestArgs& args) {
   return summary;
 }
 
+// one link at exactly the skew bound and two past it, against a leader with a heartbeat every
+// 16 ns. M lags the ports by Lag cycles (about 26 ns), so the link 4 ns past the bound keeps its
+// singles, and the link 34 ns past loses those that meet a leader heartbeat in time.
+
+std::string test_skew_bound(const TestArgs& args) {
+  const int leader = 0, at_bound = 8, near = 16, past = 24;
+  const uint32_t mask = 1u << leader | 1u << at_bound | 1u << near | 1u << past;
+  const int64_t grid = 16 * kNs;
+  Bench bench(args.seed, 4);
+  bench.generator.realistic_calibration = false;
+  bench.start();
+  auto& generator = bench.generator;
+  auto& rng = generator.rng();
+
+  // offsets from the leader's first heartbeat, less S; singles of the bounded link sit on the grid
+  std::vector<ScanSingle> singles;
+  std::bernoulli_distribution on_grid(0.3);
+  std::exponential_distribution<double> gap(1.0 / (50.0 * kNs));
+  std::uniform_int_distribution<int> ring(0, 63), offset(0, 15);
+  std::normal_distribution<double> energy(511.0, 20.0);
+  const int64_t first = 32 * grid, last = 20 * kUs;
+  for (int64_t t = first; t < last; t += grid) {
+    if (on_grid(rng)) {
+      singles.push_back(generator.make_single(at_bound, local_index(ring(rng), offset(rng)), t,
+                                              energy(rng)));
+    }
+  }
+  for (int link : {near, past}) {
+    for (double t = first + gap(rng); t < last; t += gap(rng)) {
+      singles.push_back(generator.make_single(link, local_index(ring(rng), offset(rng)),
+                                              static_cast<int64_t>(t), energy(rng)));
+    }
+  }
+  sort_by_raw(singles);
+  configure(bench, list_bank(), singles);
+
+  // each link lags by one cycle more than its name says, so that a single of the bounded link
+  // arrives in the cycle after the leader's heartbeat of its own time plus S
+  bench.set_skews(0);
+  const int64_t cycle = cycles_to_lsb(1) + 10;
+  bench.h.links[at_bound].skew = kSkewBound + cycle;
+  bench.h.links[near].skew = kSkewBound + cycle + 4 * kNs;
+  bench.h.links[past].skew = kSkewBound + cycle + 34 * kNs;
+  bench.h.links[leader].heartbeat_min = grid;
+  bench.h.links[leader].heartbeat_max = grid;
+  bench.set_link_enable(mask);
+  shift_times(singles, bench.h.links[leader].start_time - kSkewBound);
+  bench.queue(singles);
+
+  CheckOptions options;
+  options.latency_target = false;
+  std::string summary = finish(bench, options);
+
+  std::map<int, size_t> total, late;
+  std::map<int, int64_t> widest;
+  for (const auto& single : bench.model->singles()) {
+    total[single.link]++;
+    late[single.link] += single.fate == fc::Fate::kLate;
+    if (single.fate != fc::Fate::kKept && single.fate != fc::Fate::kLate) {
+      fail(std::string("single dropped as ") + fc::fate_name(single.fate));
+    }
+    if (!single.skew_valid) fail("single without a delivered time before it");
+    if (!widest.count(single.link) || single.skew > widest[single.link]) {
+      widest[single.link] = single.skew;
+    }
+    if (single.link == at_bound && single.skew != kSkewBound) {
+      fail("single of the bounded link at skew " + std::to_string(single.skew) + " LSB, not S");
+    }
+  }
+  for (size_t seq = 0; seq < bench.port_skew.size(); seq++) {
+    if (bench.h.beat_log[seq].link == at_bound && bench.port_skew[seq] != Bench::kNoSkew &&
+        bench.port_skew[seq] != kSkewBound) {
+      fail("testbench measured the bounded link at " + std::to_string(bench.port_skew[seq]) +
+           " LSB");
+    }
+  }
+  if (late[at_bound]) fail("a single at the skew bound is late");
+  if (late[near]) fail("the model drops a single 4 ns past the bound");
+  if (widest[near] <= kSkewBound) fail("the link 4 ns past the bound never exceeds it");
+  if (!late[past] || late[past] == total[past]) {
+    fail("the link 34 ns past the bound loses " + std::to_string(late[past]) + " of " +
+         std::to_string(total[past]) + " singles, not a part");
+  }
+  if (bench.last_link_loss[past] != late[past] || bench.last_global[regs::kCntLate] != late[past]) {
+    fail("late count differs from the model");
+  }
+  char text[160];
+  std::snprintf(text, sizeof text, " late %zu of %zu at S + 34 ns, widest skew S + %.1f ns and S + %.1f ns",
+                late[past], total[past], static_cast<double>(widest[near] - kSkewBound) / kNs,
+                static_cast<double>(widest[past] - kSkewBound) / kNs);
+  return summary + text;
+}
+
+// a corrupted heartbeat 1 ms ahead at full rate is a forward jump and costs only itself
+
+std::string test_heartbeat_ahead(const TestArgs& args) {
+  int links = args.links ? args.links : 32;
+  uint32_t mask = mask_of(links);
+  const int corrupt = 32 / links * (links / 2 - 1);
+  Bench bench(args.seed, links);
+  bench.start();
+  auto singles = scan(bench, scan_config(340, 12, mask));
+  fc::Bank bank = scan_bank();
+  bank.control = 0x300;
+  configure(bench, bank, singles);
+  bench.set_skews(1000 * kNs);
+  start_scan(bench, singles, mask);
+
+  LinkDriver& link = bench.h.links[corrupt];
+  const size_t position = link.queue.size() / 2;
+  if (position < 20) fail("the corrupted link has too few singles");
+  LinkBeat beat = link.queue[position];
+  beat.kind = BeatKind::kRaw;
+  beat.source = -1;
+  beat.data = uint64_t{1} << 62 | (static_cast<uint64_t>(beat.time + 1000 * kUs) & kTimeMask);
+  link.queue.insert(link.queue.begin() + static_cast<long>(position), beat);
+
+  std::string summary = finish(bench);
+  const auto& counters = bench.last_global;
+  if (counters[regs::kCntOutOfOrder] != 1) fail("COUNT[4] is not one forward jump");
+  if (bench.last_link_loss[corrupt] != 1) fail("the corrupted link lost more than its heartbeat");
+  size_t dropped = 0;
+  for (const auto& single : bench.model->singles()) {
+    dropped += single.fate == fc::Fate::kLate || single.fate == fc::Fate::kNoReference ||
+               single.fate == fc::Fate::kOutOfOrder || single.fate == fc::Fate::kForwardJump;
+  }
+  if (dropped) fail("the model drops " + std::to_string(dropped) + " singles around the heartbeat");
+  for (unsigned index : {regs::kCntLate, regs::kCntNoReference}) {
+    if (counters[index]) fail("COUNT[" + std::to_string(index) + "] is not zero");
+  }
+  check_irq(bench, regs::kIrqLinkError, true, "link error");
+  char text[64];
+  std::snprintf(text, sizeof text, " rate %.0f Mcps", singles.size() / 12.0);
+  return summary + text;
+}
+
+// a module whose clock really jumps ahead loses up to 16 beats as forward jumps and then its
+// singles up to its next heartbeat, after which M follows it. A jump within the skew bound costs
+// the other links nothing, and after a jump past it their singles are late while they trail the
+// new M by more than S, which for a module that stays ahead is the rest of the scan.
+
+std::string run_jump(const TestArgs& args, int64_t jump) {
+  int links = args.links ? args.links : 32;
+  uint32_t mask = mask_of(links);
+  const int jumping = 32 / links * (links / 2 + 1) % 32;
+  Bench bench(args.seed, links);
+  bench.start();
+  auto singles = scan(bench, scan_config(100, 16, mask));
+  fc::Bank bank = scan_bank();
+  bank.control = 0x300;
+  configure(bench, bank, singles);
+  bench.set_skews(500 * kNs);
+  bench.set_link_enable(mask);
+  int64_t start = bench.scan_start();
+  shift_times(singles, start);
+
+  // the module stamps its singles after the jump with the new time
+  LinkDriver& link = bench.h.links[jumping];
+  link.jump_from = start + 4 * kUs;
+  link.jump = jump;
+  for (auto& single : singles) {
+    if (single.link == jumping && single.raw_time >= link.jump_from) {
+      single.raw_time += jump;
+      single.true_time += jump;
+    }
+  }
+  sort_by_raw(singles);
+  bench.queue(singles);
+
+  CheckOptions options;
+  options.latency_target = false;
+  std::string summary = finish(bench, options);
+
+  // the jumping link loses only beats shortly after its jump
+  const int64_t recovered = link.jump_from + jump + 2 * kUs;
+  size_t forward = 0, unreferenced = 0, late = 0;
+  for (const auto& single : bench.model->singles()) {
+    bool lost = single.fate == fc::Fate::kLate || single.fate == fc::Fate::kNoReference ||
+                single.fate == fc::Fate::kForwardJump || single.fate == fc::Fate::kOutOfOrder;
+    forward += single.fate == fc::Fate::kForwardJump;
+    unreferenced += single.fate == fc::Fate::kNoReference;
+    late += single.fate == fc::Fate::kLate;
+    int64_t time = static_cast<int64_t>(single.raw_time);
+    if (single.link == jumping && lost &&
+        (single.fate == fc::Fate::kLate || single.fate == fc::Fate::kOutOfOrder ||
+         time < link.jump_from + jump || time >= recovered)) {
+      fail(std::string("single of the jumping link dropped as ") + fc::fate_name(single.fate) +
+           " outside its recovery");
+    }
+    if (single.link != jumping && lost && jump < kSkewBound) {
+      fail(std::string("single of another link dropped as ") + fc::fate_name(single.fate));
+    }
+  }
+  const auto& counters = bench.last_global;
+  if (counters[regs::kCntOutOfOrder] == 0 || counters[regs::kCntOutOfOrder] > fc::kForwardJumpLimit) {
+    fail("forward jumps " + std::to_string(counters[regs::kCntOutOfOrder]) + ", not 1 to 16");
+  }
+  if (jump > kSkewBound && !late) fail("no single of the other links was late after the jump");
+  return summary + " forward=" + std::to_string(counters[regs::kCntOutOfOrder]) +
+         " unreferenced=" + std::to_string(unreferenced) + " late=" + std::to_string(late);
+}
+
+std::string test_heartbeat_jump(const TestArgs& args) { return run_jump(args, 1000 * kNs); }
+
+std::string test_heartbeat_jump_far(const TestArgs& args) { return run_jump(args, 3000 * kNs); }
+
 }  // namespace
 
 // tests kept in their own files, linked in when present
@@ -1077,6 +1275,10 @@ const std::map<std::string, TestBody>& test_registry() {
       {"late_arm", test_late_arm},
       {"randoms_only", test_randoms_only},
       {"overload", test_overload},
+      {"skew_bound", test_skew_bound},
+      {"heartbeat_ahead", test_heartbeat_ahead},
+      {"heartbeat_jump", test_heartbeat_jump},
+      {"heartbeat_jump_far", test_heartbeat_jump_far},
   };
   static bool added = false;
   if (!added) {

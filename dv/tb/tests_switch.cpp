@@ -1209,7 +1209,7 @@ std::string test_340(const TestArgs& args) {
   third.hist_delayed_base = kDelayedBase + kFrameStep;
   configure(bench, first, singles);
   preload_inactive(bench, moved_table(bench, singles, 0, 12));
-  bench.set_skews(kFullSkew);
+  bench.set_skews(kSkewBound);
   set_time(bench, 0x0000340340000000LL);
   bench.set_link_enable(mask);
   int64_t start = bench.scan_start();
@@ -1232,6 +1232,7 @@ std::string test_340(const TestArgs& args) {
   // the latency target is not checked here
   CheckOptions options;
   options.latency_target = false;
+  options.full_skew = true;
   std::string summary = finish(bench, options);
   require_fired(bench);
   for (const fc::Single& single : bench.model->singles()) {

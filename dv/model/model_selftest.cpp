@@ -907,6 +907,110 @@ void test_history_start() {
 
 // reference loss, link enable, build options, reset
 
+// link rules at port cycles: the start delay, Lag, backlogs, stall cycles and SKEW writes
+
+struct PortRun {
+  Model model;
+  uint64_t cycle = 1000;
+
+  PortRun() : model(Global()) {
+    model.set_bank(kActive, open_bank(kTakeAll));
+    for (unsigned crystal = 0; crystal < 2048; ++crystal)
+      model.set_table(kActive, crystal, plain_entry().to_u64());
+  }
+
+  // one cycle, then the beats accepted in it
+  void tick(uint32_t tvalid = 0, uint32_t tready = ~0u,
+            const std::vector<std::pair<int, uint64_t>>& beats = {}) {
+    model.cycle(cycle++, tvalid, tready);
+    for (const auto& [link, data] : beats) model.beat(link, data);
+  }
+};
+
+void test_port_timing() {
+  PortRun run;
+  Model& model = run.model;
+  const uint64_t t0 = kStart;
+  const int64_t skew = 128000;
+
+  // enabled by a write in cycle w, the links run from w + 193
+  run.tick();
+  uint64_t write = run.cycle - 1;
+  model.set_link_enable(0x3);
+  run.tick(0x1, ~0u, {{0, heartbeat(t0)}});
+  while (run.cycle < write + kStartCycles) run.tick();
+  EXPECT_TRUE(!model.link_running(0));
+  run.tick(0x3, ~0u, {{0, heartbeat(t0)}, {1, heartbeat(t0)}});
+  EXPECT_TRUE(model.link_running(0));
+  EXPECT_EQ(model.lag(), 11u);
+  EXPECT_EQ(model.counters().global[kCntLinkDisabled], 1);
+
+  // link 1 steps S + 35840 ahead, link 0 follows to 2000 less than S behind it
+  for (uint64_t k = 1; k <= 40; ++k) {
+    std::vector<std::pair<int, uint64_t>> beats = {{1, heartbeat(t0 + 4096 * k)}};
+    uint32_t tvalid = 0x2;
+    if (k <= 9) {
+      beats.insert(beats.begin(), {0, heartbeat(t0 + std::min<uint64_t>(4096 * k, 33840))});
+      tvalid |= 0x1;
+    }
+    run.tick(tvalid, ~0u, beats);
+  }
+  uint64_t last = run.cycle - 1;
+  EXPECT_EQ(model.m_time(), t0 + 163840);
+
+  // a single at M - S - 1 is kept Lag - 1 cycles after M moved and late Lag cycles after
+  uint64_t edge = t0 + 163840 - skew - 1;
+  while (run.cycle < last + 11 - 1) run.tick();
+  run.tick(0x1, ~0u, {{0, single_beat(edge, 1, 511)}});
+  run.tick(0x1, ~0u, {{0, single_beat(edge, 2, 511)}});
+  EXPECT_EQ(model.floor_time(0), edge + 1);
+
+  // a backlog holds the floor while M moves on, and ends at the first cycle with tvalid low
+  run.tick(0x1, 0x2);
+  EXPECT_TRUE(model.link_backlogged(0));
+  for (uint64_t k = 41; k <= 60; ++k)
+    run.tick(0x3, ~0u, {{0, single_beat(edge + k, 3, 511)}, {1, heartbeat(t0 + 4096 * k)}});
+  EXPECT_TRUE(model.link_backlogged(0));
+  EXPECT_EQ(model.floor_time(0), edge + 1);
+  run.tick(0x0);
+  EXPECT_TRUE(!model.link_backlogged(0));
+  EXPECT_EQ(model.floor_time(0), t0 + 4096 * 50 - skew);
+  run.tick(0x1, ~0u, {{0, single_beat(edge + 61, 4, 511)}});
+
+  // stall cycles advance M by 150 each, and only while nothing is accepted. The cycle that
+  // began the backlog above was one too.
+  uint64_t m = model.m_time();
+  run.tick(0x1, 0x2);
+  run.tick(0x1, 0x2);
+  run.tick(0x3, 0x2, {{1, heartbeat(t0 + 4096 * 60 + 10)}});
+  run.tick(0x1, 0x2);
+  EXPECT_EQ(model.m_time(), m + 3 * 150);
+  EXPECT_EQ(model.stall_cycles(), 4u);
+
+  // SKEW written in cycle w takes effect from w + 1
+  while (run.cycle < last + 200) run.tick();
+  m = model.m_time();
+  model.set_skew(64000);
+  EXPECT_EQ(model.floor_time(1), m - skew);
+  run.tick();
+  EXPECT_EQ(model.floor_time(1), m - 64000);
+
+  model.finish();
+  const auto& singles = model.singles();
+  EXPECT_EQ(singles.size(), 23u);
+  if (singles.size() == 23) {
+    EXPECT_TRUE(singles[0].fate == Fate::kKept);
+    EXPECT_TRUE(singles[1].fate == Fate::kLate);
+    EXPECT_EQ(singles[1].late_margin, -1);
+    EXPECT_TRUE(!singles[1].late_ambiguous);
+    EXPECT_EQ(singles[0].skew, skew + 1);
+    for (int i = 2; i < 22; ++i) EXPECT_TRUE(singles[i].fate == Fate::kKept);
+    EXPECT_TRUE(singles[22].fate == Fate::kLate);
+  }
+  EXPECT_EQ(model.counters().global[kCntLate], 2);
+  EXPECT_TRUE(model.warnings().late_ambiguous == 0);
+}
+
 void test_links_and_options() {
   Bank bank = open_bank(kTakeAll);
   bank.control = 0xF00;
@@ -1244,6 +1348,7 @@ int main() {
   test_history();
   test_history_start();
   test_forward_jump();
+  test_port_timing();
   test_build_options();
   test_links_and_options();
   test_late_cut();

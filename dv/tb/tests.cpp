@@ -1214,19 +1214,18 @@ std::string run_jump(const TestArgs& args, int64_t jump) {
   options.latency_target = false;
   std::string summary = finish(bench, options);
 
-  // the jumping link loses only beats shortly after its jump
-  const int64_t recovered = link.jump_from + jump + 2 * kUs;
-  size_t forward = 0, unreferenced = 0, late = 0;
+  // the jumping link loses only beats in the first 2 us after its jump
+  const uint64_t jump_cycle = lsb_to_cycles(link.jump_from + link.skew - bench.h.time_base);
+  const uint64_t recovered = jump_cycle + lsb_to_cycles(2 * kUs);
+  size_t unreferenced = 0, late = 0;
   for (const auto& single : bench.model->singles()) {
     bool lost = single.fate == fc::Fate::kLate || single.fate == fc::Fate::kNoReference ||
                 single.fate == fc::Fate::kForwardJump || single.fate == fc::Fate::kOutOfOrder;
-    forward += single.fate == fc::Fate::kForwardJump;
     unreferenced += single.fate == fc::Fate::kNoReference;
     late += single.fate == fc::Fate::kLate;
-    int64_t time = static_cast<int64_t>(single.raw_time);
     if (single.link == jumping && lost &&
         (single.fate == fc::Fate::kLate || single.fate == fc::Fate::kOutOfOrder ||
-         time < link.jump_from + jump || time >= recovered)) {
+         single.cycle + 1 < jump_cycle || single.cycle >= recovered)) {
       fail(std::string("single of the jumping link dropped as ") + fc::fate_name(single.fate) +
            " outside its recovery");
     }

@@ -323,9 +323,17 @@ void Model::set_link_enable(uint32_t mask) {
     bool enable = (mask >> link) & 1;
     if (enable == state.enabled) continue;
     if (!enable && seq_ > 0) warnings_.enable_change_mid_run = true;
+    if (!enable && state.running) {
+      state.stopped = true;
+      state.stop_cycle = cycle_;
+    }
     state.enabled = enable;
     state.running = false;
-    state.start_cycle = timed_ ? cycle_ + kStartCycles : cycle_ + 1;
+    state.start_cycle = cycle_ + 1;
+    if (timed_) {
+      state.start_cycle = cycle_ + kStartCycles;
+      if (state.stopped) state.start_cycle = std::max(state.start_cycle, state.stop_cycle + kRestartCycles);
+    }
   }
 }
 

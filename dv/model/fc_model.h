@@ -22,7 +22,8 @@ constexpr uint64_t kAddrMask = (uint64_t(1) << 40) - 1;
 constexpr int64_t kAmbiguousBand = 200 * 64;
 
 // link timing at the ports
-constexpr uint64_t kStartCycles = 193;
+constexpr uint64_t kStartCycles = 65;
+constexpr uint64_t kRestartCycles = 194;
 constexpr int64_t kStallAdvance = 150;
 constexpr unsigned kForwardJumpLimit = 16;
 
@@ -341,6 +342,8 @@ class Model {
     bool enabled = false;    // LINK_ENABLE bit
     bool running = false;
     uint64_t start_cycle = 0;
+    bool stopped = false;
+    uint64_t stop_cycle = 0;
     bool reference = false;
     bool p_valid = false;
     int64_t p = 0;           // unwrapped time of the last beat that passed the order check

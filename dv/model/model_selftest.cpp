@@ -995,6 +995,23 @@ void test_port_timing() {
   run.tick();
   EXPECT_EQ(model.floor_time(1), m - 64000);
 
+  // link 1 disabled in cycle d and enabled again soon after runs from d + 194, and a link
+  // enabled for the first time 65 cycles after the write
+  uint64_t stop = run.cycle - 1;
+  model.set_link_enable(0x1);
+  run.tick();
+  model.set_link_enable(0x7);
+  uint64_t enable = run.cycle - 1;
+  while (run.cycle < enable + kStartCycles) run.tick();
+  EXPECT_TRUE(!model.link_running(2));
+  run.tick();
+  EXPECT_TRUE(model.link_running(2));
+  while (run.cycle < stop + kRestartCycles) run.tick();
+  EXPECT_TRUE(!model.link_running(1));
+  run.tick();
+  EXPECT_TRUE(model.link_running(1));
+  EXPECT_EQ(model.floor_time(1), m);
+
   model.finish();
   const auto& singles = model.singles();
   EXPECT_EQ(singles.size(), 23u);

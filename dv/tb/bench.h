@@ -49,7 +49,7 @@ class Bench {
   void load_table(const std::vector<ScanSingle>& singles, bool active = true);
   void setup_ring(uint64_t base, uint32_t size);
   // a newly enabled link discards beats until it runs, so its module starts later
-  static constexpr int64_t kEnableCycles = fc::kStartCycles + 8;
+  static constexpr int64_t kEnableCycles = 100;
   void set_link_enable(uint32_t mask, int64_t first_heartbeat_delay = cycles_to_lsb(kEnableCycles));
   void arm_switch(uint64_t time, uint32_t flags, uint32_t number);
 

@@ -332,7 +332,8 @@ void Model::set_link_enable(uint32_t mask) {
     state.start_cycle = cycle_ + 1;
     if (timed_) {
       state.start_cycle = cycle_ + kStartCycles;
-      if (state.stopped) state.start_cycle = std::max(state.start_cycle, state.stop_cycle + kRestartCycles);
+      if (state.stopped)
+        state.start_cycle = std::max(state.start_cycle, state.stop_cycle + kRestartCycles);
     }
   }
 }

@@ -46,7 +46,8 @@ uint64_t heartbeat(uint64_t time) { return (uint64_t(1) << 62) | (time & kTimeMa
 
 // heartbeats 64 ns apart after from, up to and including to, as a module sends them
 void heartbeats(Model& model, int link, uint64_t from, uint64_t to) {
-  for (uint64_t time = from + 64 * kNs; time < to; time += 64 * kNs) model.beat(link, heartbeat(time));
+  for (uint64_t time = from + 64 * kNs; time < to; time += 64 * kNs)
+    model.beat(link, heartbeat(time));
   model.beat(link, heartbeat(to));
 }
 

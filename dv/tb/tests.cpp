@@ -484,7 +484,8 @@ std::string test_silent_link(const TestArgs& args) {
   for (const auto& single : bench.model->singles()) {
     if (single.link != silent) continue;
     late += single.fate == fc::Fate::kLate;
-    kept += single.fate == fc::Fate::kKept && single.raw_time >= static_cast<uint64_t>(link.silent_from);
+    kept += single.fate == fc::Fate::kKept &&
+            single.raw_time >= static_cast<uint64_t>(link.silent_from);
   }
   if (!late || bench.last_global[regs::kCntLate] == 0) fail("silent link produced no late singles");
   if (!kept) fail("silent link kept none of its singles after the silence");
@@ -1128,7 +1129,8 @@ std::string test_skew_bound(const TestArgs& args) {
     fail("late count differs from the model");
   }
   char text[160];
-  std::snprintf(text, sizeof text, " late %zu of %zu at S + 34 ns, widest skew S + %.1f ns and S + %.1f ns",
+  std::snprintf(text, sizeof text,
+                " late %zu of %zu at S + 34 ns, widest skew S + %.1f ns and S + %.1f ns",
                 late[past], total[past], static_cast<double>(widest[near] - kSkewBound) / kNs,
                 static_cast<double>(widest[past] - kSkewBound) / kNs);
   return summary + text;
@@ -1234,11 +1236,12 @@ std::string run_jump(const TestArgs& args, int64_t jump) {
     }
   }
   const auto& counters = bench.last_global;
-  if (counters[regs::kCntOutOfOrder] == 0 || counters[regs::kCntOutOfOrder] > fc::kForwardJumpLimit) {
-    fail("forward jumps " + std::to_string(counters[regs::kCntOutOfOrder]) + ", not 1 to 16");
+  uint32_t forward = counters[regs::kCntOutOfOrder];
+  if (forward == 0 || forward > fc::kForwardJumpLimit) {
+    fail("forward jumps " + std::to_string(forward) + ", not 1 to 16");
   }
   if (jump > kSkewBound && !late) fail("no single of the other links was late after the jump");
-  return summary + " forward=" + std::to_string(counters[regs::kCntOutOfOrder]) +
+  return summary + " forward=" + std::to_string(forward) +
          " unreferenced=" + std::to_string(unreferenced) + " late=" + std::to_string(late);
 }
 

@@ -9,6 +9,20 @@
 
 uint64_t ns_to_lsb(double ns) { return static_cast<uint64_t>(std::llround(ns * kLsbPerNs)); }
 
+void TrialHeartbeats::send(int link, int64_t time) {
+  constexpr int64_t kStep = 64 * kLsbPerNs;
+  auto beat = [this, link](int64_t value) {
+    model_.beat(link, uint64_t{1} << 62 | (static_cast<uint64_t>(value) & kTimeMask));
+  };
+  auto found = last_.find(link);
+  if (found != last_.end()) {
+    if (time < found->second) return;
+    for (int64_t next = found->second + kStep; next < time; next += kStep) beat(next);
+  }
+  beat(time);
+  last_[link] = time;
+}
+
 uint64_t lsb_to_cycles(int64_t lsb) {
   return static_cast<uint64_t>((lsb * kCycleLsbDen + kCycleLsbNum - 1) / kCycleLsbNum);
 }

@@ -115,5 +115,17 @@ class Bench {
   std::vector<ScanSingle> queued_;
 };
 
+// heartbeats of a trial model fed singles in plain time order, at most 64 ns apart as a module
+// sends them, so that none is a forward jump
+class TrialHeartbeats {
+ public:
+  explicit TrialHeartbeats(fc::Model& model) : model_(model) {}
+  void send(int link, int64_t time);
+
+ private:
+  fc::Model& model_;
+  std::map<int, int64_t> last_;
+};
+
 uint64_t ns_to_lsb(double ns);
 uint64_t lsb_to_cycles(int64_t lsb);

@@ -299,14 +299,12 @@ size_t preset_saturation(Bench& bench, const std::vector<ScanSingle>& singles, c
   for (const auto& [crystal, entry] : bench.generator.table_for(singles)) {
     trial.set_table(fc::kActive, crystal, entry);
   }
-  uint64_t first = static_cast<uint64_t>(singles.front().raw_time - kUs);
+  TrialHeartbeats heartbeats(trial);
   for (int link = 0; link < kMaxLinks; link++) {
-    if ((mask >> link) & 1) trial.beat(link, (uint64_t{1} << 62) | (first & kTimeMask));
+    if ((mask >> link) & 1) heartbeats.send(link, singles.front().raw_time - kUs);
   }
-  // a heartbeat just ahead of every single keeps each link within the forward-jump limit
   for (const auto& single : singles) {
-    uint64_t time = static_cast<uint64_t>(single.raw_time) & kTimeMask;
-    trial.beat(single.link, (uint64_t{1} << 62) | time);
+    heartbeats.send(single.link, single.raw_time);
     trial.beat(single.link, encode_single(single));
   }
   trial.finish();

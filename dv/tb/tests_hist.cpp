@@ -189,9 +189,9 @@ std::map<uint64_t, uint16_t> trial_hist(Bench& bench, const std::vector<ScanSing
   for (const auto& [crystal, entry] : bench.generator.table_for(singles)) {
     trial.set_table(fc::kActive, crystal, entry);
   }
-  uint64_t first = static_cast<uint64_t>(singles.front().raw_time - kUs);
+  TrialHeartbeats heartbeats(trial);
   for (int link = 0; link < kMaxLinks; link++) {
-    if ((mask >> link) & 1) trial.beat(link, (uint64_t{1} << 62) | (first & kTimeMask));
+    if ((mask >> link) & 1) heartbeats.send(link, singles.front().raw_time - kUs);
   }
   size_t next_switch = 0;
   for (const auto& single : singles) {
@@ -204,13 +204,11 @@ std::map<uint64_t, uint16_t> trial_hist(Bench& bench, const std::vector<ScanSing
       trial.arm_switch(switches[next_switch].time & kTimeMask, false, true, false, 0);
       next_switch++;
     }
-    // a heartbeat at the single's own time keeps every step within the 2^13 LSB jump limit
-    trial.beat(single.link, (uint64_t{1} << 62) | (static_cast<uint64_t>(single.raw_time) & kTimeMask));
+    heartbeats.send(single.link, single.raw_time);
     trial.beat(single.link, encode_single(single));
   }
-  uint64_t last = static_cast<uint64_t>(singles.back().raw_time + 3 * kUs);
   for (int link = 0; link < kMaxLinks; link++) {
-    if ((mask >> link) & 1) trial.beat(link, (uint64_t{1} << 62) | (last & kTimeMask));
+    if ((mask >> link) & 1) heartbeats.send(link, singles.back().raw_time + 3 * kUs);
   }
   trial.finish();
   return trial.hist();

@@ -201,18 +201,16 @@ std::unique_ptr<fc::Model> trial_model(Bench& bench, const std::vector<ScanSingl
   global.skew = bench.skew_register;
   auto trial = std::make_unique<fc::Model>(global);
   configure(*trial);
-  uint64_t first = static_cast<uint64_t>(singles.front().raw_time - kUs);
+  TrialHeartbeats heartbeats(*trial);
   for (int link = 0; link < kMaxLinks; link++) {
-    if ((mask >> link) & 1) trial->beat(link, (uint64_t{1} << 62) | (first & kTimeMask));
+    if ((mask >> link) & 1) heartbeats.send(link, singles.front().raw_time - kUs);
   }
-  // a heartbeat at each single's own time keeps every step within the 2^13 LSB jump limit
   for (const auto& single : singles) {
-    trial->beat(single.link, (uint64_t{1} << 62) | (static_cast<uint64_t>(single.raw_time) & kTimeMask));
+    heartbeats.send(single.link, single.raw_time);
     trial->beat(single.link, encode_single(single));
   }
-  int64_t last = singles.back().raw_time + 5 * kUs;
   for (int link = 0; link < kMaxLinks; link++) {
-    if ((mask >> link) & 1) trial->beat(link, (uint64_t{1} << 62) | (static_cast<uint64_t>(last) & kTimeMask));
+    if ((mask >> link) & 1) heartbeats.send(link, singles.back().raw_time + 5 * kUs);
   }
   trial->finish();
   return trial;

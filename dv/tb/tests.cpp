@@ -1247,6 +1247,60 @@ std::string test_heartbeat_jump(const TestArgs& args) { return run_jump(args, 10
 
 std::string test_heartbeat_jump_far(const TestArgs& args) { return run_jump(args, 3000 * kNs); }
 
+// a burst fills one link's FIFO while the other link is silent, so every cycle is a stall cycle
+// and M runs ahead of every delivered time. When the silent link resumes, its singles below M - S
+// are late although they are within S of the delivered times, and the backlogged link loses none.
+
+std::string test_stall_advance(const TestArgs& args) {
+  const int bursting = 0, silent = 16;
+  const uint32_t mask = 1u << bursting | 1u << silent;
+  Bench bench(args.seed, 2);
+  bench.generator.realistic_calibration = false;
+  bench.start();
+  auto& generator = bench.generator;
+  auto& rng = generator.rng();
+  std::uniform_int_distribution<int> ring(0, 63), offset(0, 15);
+  std::normal_distribution<double> energy(511.0, 20.0);
+  std::exponential_distribution<double> gap(1.0 / (40.0 * kNs));
+  std::vector<ScanSingle> singles;
+  for (int i = 0; i < 1500; i++) {
+    singles.push_back(generator.make_single(bursting, local_index(ring(rng), offset(rng)),
+                                            1 * kUs + i * kNs, energy(rng)));
+  }
+  for (double t = gap(rng); t < 8 * kUs; t += gap(rng)) {
+    singles.push_back(generator.make_single(silent, local_index(ring(rng), offset(rng)),
+                                            static_cast<int64_t>(t), energy(rng)));
+  }
+  sort_by_raw(singles);
+  configure(bench, list_bank(), singles);
+  bench.set_skews(0);
+  LinkDriver& link = bench.h.links[silent];
+  link.skew = kSkewBound - 500 * kNs;
+  bench.set_link_enable(mask);
+  int64_t start = bench.scan_start();
+  shift_times(singles, start);
+  link.silent_from = link.start_time;
+  link.silent_until = start + 2500 * kNs - link.skew;
+  bench.queue(singles);
+
+  CheckOptions options;
+  options.latency_target = false;
+  std::string summary = finish(bench, options);
+  if (bench.h.stalled_cycles == 0 || bench.model->stall_cycles() == 0) {
+    fail("the burst never filled its FIFO");
+  }
+  size_t late = 0, within = 0;
+  for (const auto& single : bench.model->singles()) {
+    if (single.fate != fc::Fate::kLate) continue;
+    if (single.link == bursting) fail("a single of the backlogged link is late");
+    late++;
+    within += single.skew_valid && single.skew <= kSkewBound;
+  }
+  if (!within) fail("no late single within the bound of the delivered times");
+  return summary + " stall cycles=" + std::to_string(bench.model->stall_cycles()) +
+         " late=" + std::to_string(late) + " within the bound=" + std::to_string(within);
+}
+
 }  // namespace
 
 // tests kept in their own files, linked in when present
@@ -1279,6 +1333,7 @@ const std::map<std::string, TestBody>& test_registry() {
       {"heartbeat_ahead", test_heartbeat_ahead},
       {"heartbeat_jump", test_heartbeat_jump},
       {"heartbeat_jump_far", test_heartbeat_jump_far},
+      {"stall_advance", test_stall_advance},
   };
   static bool added = false;
   if (!added) {

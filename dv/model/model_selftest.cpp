@@ -44,6 +44,13 @@ uint64_t single_beat(uint64_t time, unsigned local, unsigned energy, bool pileup
 
 uint64_t heartbeat(uint64_t time) { return (uint64_t(1) << 62) | (time & kTimeMask); }
 
+// heartbeats 64 ns apart after from, up to and including to, as a module sends them
+void heartbeats(Model& model, int link, uint64_t from, uint64_t to) {
+  for (uint64_t time = from + 64 * kNs; time < to; time += 64 * kNs)
+    model.beat(link, heartbeat(time));
+  model.beat(link, heartbeat(to));
+}
+
 unsigned local_index(unsigned ring, unsigned offset) { return (ring << 4) | offset; }
 
 unsigned global_index(unsigned link, unsigned ring, unsigned offset) {
@@ -69,6 +76,7 @@ Bank open_bank(unsigned policy) {
 struct Scan {
   Model model;
   std::array<uint64_t, kMaxLinks> last_time{};
+  bool started = false;
 
   explicit Scan(const Bank& bank, uint64_t start = kStart) : model(make_global()) {
     model.set_bank(kActive, bank);
@@ -89,17 +97,25 @@ struct Scan {
 
   void all_heartbeats(uint64_t time) {
     for (int link = 0; link < kMaxLinks; ++link) {
+      if (started) keep_alive(unsigned(link), time - 1);
       model.beat(link, heartbeat(time));
       last_time[link] = time & kTimeMask;
     }
+    started = true;
   }
 
-  // a heartbeat ahead of a single that would break the 64 ns heartbeat contract. Times behind
-  // the link are left alone, so tests can still send out-of-order beats.
+  // heartbeats at most 64 ns apart up to a single that would break the heartbeat contract.
+  // Times behind the link are left alone, so tests can still send out-of-order beats.
   void keep_alive(unsigned link, uint64_t time) {
     uint64_t step = (time - last_time[link]) & kTimeMask;
     if (step >> 47) return;
-    if (step >= 64 * kNs) model.beat(int(link), heartbeat(time));
+    while (step >= 64 * kNs) {
+      uint64_t next = (last_time[link] + 64 * kNs) & kTimeMask;
+      model.beat(int(link), heartbeat(next));
+      last_time[link] = next;
+      step -= 64 * kNs;
+    }
+    if (step >= 32 * kNs) model.beat(int(link), heartbeat(time));
     last_time[link] = time & kTimeMask;
   }
 
@@ -464,10 +480,13 @@ void test_forward_jump() {
     scan.model.beat(1, single_beat(kStart + (uint64_t(1) << 36) - 1, 0, 511));
     scan.model.beat(2, single_beat(kStart + 20000, 0x400, 511));
 
-    // a heartbeat far ahead is taken, and the next single extends from it
-    scan.model.beat(3, heartbeat(kStart + 50000));
-    scan.model.beat(3, single_beat(kStart + 50010, 0, 511));
-    EXPECT_EQ(scan.model.m_time(), kStart + 50010);
+    // a heartbeat 2^13 ahead is a forward jump too, and the next single extends from the old P
+    scan.model.beat(3, heartbeat(kStart + 8191));
+    scan.model.beat(3, heartbeat(kStart + 8191 + 8192));
+    EXPECT_EQ(scan.model.m_time(), kStart + 9191);
+    scan.model.beat(3, single_beat(kStart + 8191 + 10, 0, 511));
+    scan.last_time[0] = kStart + 9191;
+    scan.last_time[3] = kStart + 8201;
     scan.end(kStart + 20000 * kNs);
 
     const auto& singles = scan.model.singles();
@@ -475,22 +494,61 @@ void test_forward_jump() {
     if (singles.size() == 6) {
       EXPECT_TRUE(singles[0].fate == Fate::kKept);
       EXPECT_EQ(singles[0].raw_time, kStart + 8191);
-      EXPECT_TRUE(singles[1].fate == Fate::kOutOfOrder);
+      EXPECT_TRUE(singles[1].fate == Fate::kForwardJump);
       EXPECT_TRUE(singles[2].fate == Fate::kKept);
       EXPECT_EQ(singles[2].raw_time, kStart + 9191);
-      EXPECT_TRUE(singles[3].fate == Fate::kOutOfOrder);
-      EXPECT_TRUE(singles[4].fate == Fate::kOutOfOrder);
+      EXPECT_TRUE(singles[3].fate == Fate::kForwardJump);
+      EXPECT_TRUE(singles[4].fate == Fate::kForwardJump);
       EXPECT_TRUE(singles[5].fate == Fate::kKept);
-      EXPECT_EQ(singles[5].raw_time, kStart + 50010);
+      EXPECT_EQ(singles[5].raw_time, kStart + 8201);
     }
-    EXPECT_EQ(scan.count(kCntOutOfOrder), 3);
+    EXPECT_EQ(scan.count(kCntOutOfOrder), 4);
     EXPECT_EQ(scan.count(kCntBadCrystal), 0);
     EXPECT_EQ(scan.count(kCntMerged), 3);
     EXPECT_EQ(scan.model.counters().link_loss[0], 1);
     EXPECT_EQ(scan.model.counters().link_singles[0], 2);
     EXPECT_EQ(scan.model.counters().link_loss[1], 1);
     EXPECT_EQ(scan.model.counters().link_loss[2], 1);
+    EXPECT_EQ(scan.model.counters().link_loss[3], 1);
     EXPECT_EQ(scan.model.irq_raw() & 0x80u, 0x80u);
+  }
+
+  // the 16th forward jump since P was set clears the reference, and the next heartbeat not
+  // before P is taken however far ahead it is
+  {
+    Scan scan(bank);
+    uint64_t ahead = kStart + 1000000 * kNs;
+    for (int i = 0; i < 15; ++i) scan.model.beat(0, heartbeat(ahead + uint64_t(i)));
+    EXPECT_TRUE(scan.model.link_reference(0));
+    scan.model.beat(0, single_beat(kStart + 100, 0, 511));
+    for (int i = 0; i < 15; ++i) scan.model.beat(0, single_beat(ahead + uint64_t(i), 0, 511));
+    EXPECT_TRUE(scan.model.link_reference(0));
+    scan.model.beat(0, heartbeat(ahead + 20));
+    EXPECT_TRUE(!scan.model.link_reference(0));
+    scan.model.beat(0, single_beat(ahead + 30, 0, 511));
+    scan.model.beat(0, heartbeat(kStart + 50));
+    scan.model.beat(0, heartbeat(ahead + 40));
+    EXPECT_TRUE(scan.model.link_reference(0));
+    EXPECT_EQ(scan.model.m_time(), ahead + 40);
+    scan.model.beat(0, single_beat(ahead + 50, 0, 511));
+
+    // link 1, 1 ms behind the new M, is now late
+    scan.model.beat(1, single_beat(kStart + 200, 0, 511));
+    const auto& singles = scan.model.singles();
+    EXPECT_EQ(singles.size(), 19u);
+    if (singles.size() == 19) {
+      EXPECT_TRUE(singles[0].fate == Fate::kKept);
+      for (int i = 1; i < 16; ++i) EXPECT_TRUE(singles[i].fate == Fate::kForwardJump);
+      EXPECT_TRUE(singles[16].fate == Fate::kNoReference);
+      EXPECT_TRUE(singles[17].fate == Fate::kKept);
+      EXPECT_EQ(singles[17].raw_time, ahead + 50);
+      EXPECT_TRUE(singles[18].fate == Fate::kLate);
+      EXPECT_TRUE(singles[18].skew_valid);
+      EXPECT_EQ(singles[18].skew, int64_t(ahead + 50 - kStart - 200));
+    }
+    EXPECT_EQ(scan.count(kCntOutOfOrder), 15 + 15 + 1 + 1);
+    EXPECT_EQ(scan.count(kCntNoReference), 1);
+    EXPECT_EQ(scan.count(kCntLate), 1);
   }
 
   // across the 37-bit wrap: P low is 2^37 - 50, so low 8142 is d = 8192 and low 8141 is 8191
@@ -499,11 +557,12 @@ void test_forward_jump() {
     Scan scan(bank, start);
     scan.model.beat(0, single_beat(8142, 0, 511));
     scan.model.beat(0, single_beat(8141, 0, 511));
+    scan.last_time[0] = (uint64_t(3) << 37) + 8141;
     scan.end(start + 20000 * kNs);
     const auto& singles = scan.model.singles();
     EXPECT_EQ(singles.size(), 2u);
     if (singles.size() == 2) {
-      EXPECT_TRUE(singles[0].fate == Fate::kOutOfOrder);
+      EXPECT_TRUE(singles[0].fate == Fate::kForwardJump);
       EXPECT_TRUE(singles[1].fate == Fate::kKept);
       EXPECT_EQ(singles[1].raw_time, (uint64_t(3) << 37) + 8141);
     }
@@ -519,7 +578,7 @@ void test_late() {
   uint64_t skew = 128000;
 
   // link 1 runs 5 us ahead; link 0 sends 1.5 us behind and 0.5 us ahead of M - S
-  scan.model.beat(1, heartbeat(kStart + 5000 * kNs));
+  heartbeats(scan.model, 1, kStart, kStart + 5000 * kNs);
   scan.single(0, 0, 0, kStart + 5000 * kNs - skew - 1500 * kNs);
   scan.single(0, 0, 0, kStart + 5000 * kNs - skew + 500 * kNs);
   scan.end(kStart + 20000 * kNs);
@@ -535,7 +594,7 @@ void test_late() {
 
   // within 200 ns of the boundary is flagged
   Scan band(bank);
-  band.model.beat(1, heartbeat(kStart + 5000 * kNs));
+  heartbeats(band.model, 1, kStart, kStart + 5000 * kNs);
   band.single(0, 0, 0, kStart + 5000 * kNs - skew - 100 * kNs);
   band.end(kStart + 20000 * kNs);
   EXPECT_TRUE(band.model.singles()[0].late_ambiguous);
@@ -861,14 +920,138 @@ void test_history_start() {
 
 // reference loss, link enable, build options, reset
 
+// link rules at port cycles: the start delay, Lag, backlogs, stall cycles and SKEW writes
+
+struct PortRun {
+  Model model;
+  uint64_t cycle = 1000;
+
+  PortRun() : model(Global()) {
+    model.set_bank(kActive, open_bank(kTakeAll));
+    for (unsigned crystal = 0; crystal < 2048; ++crystal)
+      model.set_table(kActive, crystal, plain_entry().to_u64());
+  }
+
+  // one cycle, then the beats accepted in it
+  void tick(uint32_t tvalid = 0, uint32_t tready = ~0u,
+            const std::vector<std::pair<int, uint64_t>>& beats = {}) {
+    model.cycle(cycle++, tvalid, tready);
+    for (const auto& [link, data] : beats) model.beat(link, data);
+  }
+};
+
+void test_port_timing() {
+  PortRun run;
+  Model& model = run.model;
+  const uint64_t t0 = kStart;
+  const int64_t skew = 128000;
+
+  // enabled by a write in cycle w, the links run from w + 193
+  run.tick();
+  uint64_t write = run.cycle - 1;
+  model.set_link_enable(0x3);
+  run.tick(0x1, ~0u, {{0, heartbeat(t0)}});
+  while (run.cycle < write + kStartCycles) run.tick();
+  EXPECT_TRUE(!model.link_running(0));
+  run.tick(0x3, ~0u, {{0, heartbeat(t0)}, {1, heartbeat(t0)}});
+  EXPECT_TRUE(model.link_running(0));
+  EXPECT_EQ(model.lag(), 11u);
+  EXPECT_EQ(model.counters().global[kCntLinkDisabled], 1);
+
+  // link 1 steps S + 35840 ahead, link 0 follows to 2000 less than S behind it
+  for (uint64_t k = 1; k <= 40; ++k) {
+    std::vector<std::pair<int, uint64_t>> beats = {{1, heartbeat(t0 + 4096 * k)}};
+    uint32_t tvalid = 0x2;
+    if (k <= 9) {
+      beats.insert(beats.begin(), {0, heartbeat(t0 + std::min<uint64_t>(4096 * k, 33840))});
+      tvalid |= 0x1;
+    }
+    run.tick(tvalid, ~0u, beats);
+  }
+  uint64_t last = run.cycle - 1;
+  EXPECT_EQ(model.m_time(), t0 + 163840);
+
+  // a single at M - S - 1 is kept Lag - 1 cycles after M moved and late Lag cycles after
+  uint64_t edge = t0 + 163840 - skew - 1;
+  while (run.cycle < last + 11 - 1) run.tick();
+  run.tick(0x1, ~0u, {{0, single_beat(edge, 1, 511)}});
+  run.tick(0x1, ~0u, {{0, single_beat(edge, 2, 511)}});
+  EXPECT_EQ(model.floor_time(0), edge + 1);
+
+  // a backlog holds the floor while M moves on, and ends at the first cycle with tvalid low
+  run.tick(0x1, 0x2);
+  EXPECT_TRUE(model.link_backlogged(0));
+  for (uint64_t k = 41; k <= 60; ++k)
+    run.tick(0x3, ~0u, {{0, single_beat(edge + k, 3, 511)}, {1, heartbeat(t0 + 4096 * k)}});
+  EXPECT_TRUE(model.link_backlogged(0));
+  EXPECT_EQ(model.floor_time(0), edge + 1);
+  run.tick(0x0);
+  EXPECT_TRUE(!model.link_backlogged(0));
+  EXPECT_EQ(model.floor_time(0), t0 + 4096 * 50 - skew);
+  run.tick(0x1, ~0u, {{0, single_beat(edge + 61, 4, 511)}});
+
+  // stall cycles advance M by 150 each, and only while nothing is accepted. The cycle that
+  // began the backlog above was one too.
+  uint64_t m = model.m_time();
+  run.tick(0x1, 0x2);
+  run.tick(0x1, 0x2);
+  run.tick(0x3, 0x2, {{1, heartbeat(t0 + 4096 * 60 + 10)}});
+  run.tick(0x1, 0x2);
+  EXPECT_EQ(model.m_time(), m + 3 * 150);
+  EXPECT_EQ(model.stall_cycles(), 4u);
+
+  // SKEW written in cycle w takes effect from w + 1
+  while (run.cycle < last + 200) run.tick();
+  m = model.m_time();
+  model.set_skew(64000);
+  EXPECT_EQ(model.floor_time(1), m - skew);
+  run.tick();
+  EXPECT_EQ(model.floor_time(1), m - 64000);
+
+  // link 1 disabled in cycle d and enabled again soon after runs from d + 194, and a link
+  // enabled for the first time 65 cycles after the write
+  uint64_t stop = run.cycle - 1;
+  model.set_link_enable(0x1);
+  run.tick();
+  model.set_link_enable(0x7);
+  uint64_t enable = run.cycle - 1;
+  while (run.cycle < enable + kStartCycles) run.tick();
+  EXPECT_TRUE(!model.link_running(2));
+  run.tick();
+  EXPECT_TRUE(model.link_running(2));
+  while (run.cycle < stop + kRestartCycles) run.tick();
+  EXPECT_TRUE(!model.link_running(1));
+  run.tick();
+  EXPECT_TRUE(model.link_running(1));
+  EXPECT_EQ(model.floor_time(1), m);
+
+  model.finish();
+  const auto& singles = model.singles();
+  EXPECT_EQ(singles.size(), 23u);
+  if (singles.size() == 23) {
+    EXPECT_TRUE(singles[0].fate == Fate::kKept);
+    EXPECT_TRUE(singles[1].fate == Fate::kLate);
+    EXPECT_EQ(singles[1].late_margin, -1);
+    EXPECT_TRUE(!singles[1].late_ambiguous);
+    EXPECT_EQ(singles[0].skew, skew + 1);
+    for (int i = 2; i < 22; ++i) EXPECT_TRUE(singles[i].fate == Fate::kKept);
+    EXPECT_TRUE(singles[22].fate == Fate::kLate);
+  }
+  EXPECT_EQ(model.counters().global[kCntLate], 2);
+  EXPECT_TRUE(model.warnings().late_ambiguous == 0);
+}
+
 void test_links_and_options() {
   Bank bank = open_bank(kTakeAll);
   bank.control = 0xF00;
 
-  // link 0 lags M by more than 2^36 LSB and needs a new heartbeat
+  // link 0 lags M by more than 2^36 LSB and needs a new heartbeat. Link 1 is enabled again so
+  // that its first heartbeat can be far ahead.
   {
     Scan scan(bank);
     uint64_t ahead = kStart + (uint64_t(1) << 36) + 1000;
+    scan.model.set_link_enable(0xFFFFFFFDu);
+    scan.model.set_link_enable(0xFFFFFFFFu);
     scan.model.beat(1, heartbeat(ahead));
     scan.single(0, 0, 0, kStart + 10);
     scan.model.beat(0, heartbeat(ahead - 100));
@@ -896,7 +1079,7 @@ void test_links_and_options() {
     model.beat(2, single_beat(kStart + 10, 0, 511));
     model.beat(2, heartbeat(kStart + 20));
     model.beat(2, single_beat(kStart + 30, 0, 511));
-    model.beat(2, heartbeat(kStart + 1000 * kNs + 100));
+    heartbeats(model, 2, kStart + 30, kStart + 1000 * kNs + 100);
     model.beat(2, single_beat(kStart + 1000 * kNs + 200, 0, 511));
     model.finish();
     const auto& singles = model.singles();
@@ -924,7 +1107,7 @@ void test_links_and_options() {
     model.beat(0, single_beat(t0, 0, 511));
     model.beat(16, single_beat(t0 + 20, 0, 511));
     model.arm_switch(t0 + 100 * kNs, false, true, false, 3);
-    for (int link = 0; link < kMaxLinks; ++link) model.beat(link, heartbeat(t0 + 10000 * kNs));
+    for (int link = 0; link < kMaxLinks; ++link) heartbeats(model, link, t0 + 20, t0 + 10000 * kNs);
     model.finish();
     EXPECT_EQ(model.counters().global[kCntPrompts], 1);
     // (o, d) only, because the member at t0 + 20 is not before t_d + D = t0
@@ -991,7 +1174,7 @@ void test_build_options() {
     model.beat(22, single_beat(t2, 0, 511));
 
     model.arm_switch(t2 + 100 * kNs, false, true, false, 3);
-    for (int link = 0; link < kMaxLinks; ++link) model.beat(link, heartbeat(t2 + 10000 * kNs));
+    for (int link = 0; link < kMaxLinks; ++link) heartbeats(model, link, t2, t2 + 10000 * kNs);
     model.finish();
   };
 
@@ -1195,6 +1378,7 @@ int main() {
   test_history();
   test_history_start();
   test_forward_jump();
+  test_port_timing();
   test_build_options();
   test_links_and_options();
   test_late_cut();

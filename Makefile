@@ -37,6 +37,12 @@ elab-%:
 	@mkdir -p $(BUILD)/elab
 	scripts/elab.sh $* "$(PARAMS_$*)" $(BUILD)/elab
 
+# one compiler cache in the build folder serves every Verilator build of these targets
+test coverage mutants: export OBJCACHE = $(if $(shell command -v ccache),ccache)
+test coverage mutants: export CCACHE_DIR = $(abspath $(BUILD))/ccache
+test coverage mutants: export CCACHE_BASEDIR = $(CURDIR)
+test coverage mutants: export CCACHE_SLOPPINESS = pch_defines,time_macros,include_file_mtime,include_file_ctime
+
 test:
 	scripts/run_tests.sh $(BUILD)
 
@@ -53,7 +59,7 @@ coverage:
 MUTANT_UNITS ?= merge coinc hist ingress calib lor listmode csr
 
 mutants:
-	scripts/mutants.py run --units "$(MUTANT_UNITS)" --build $(BUILD)/mutants --jobs 4 --build-jobs 2
+	scripts/mutants.py run --units "$(MUTANT_UNITS)" --build $(BUILD)/mutants --jobs $(JOBS) --build-jobs 1
 
 mutants-draw:
 	scripts/mutants.py draw

@@ -6,6 +6,7 @@ repo=$(cd "$(dirname "$0")/.." && pwd)
 out=$(mkdir -p "${1:-$repo/build/coverage}" && cd "${1:-$repo/build/coverage}" && pwd)
 jobs=${JOBS:-$(nproc)}
 exclusions=$repo/scripts/coverage_exclusions.txt
+waivers=$repo/scripts/cover_waivers.txt
 minimum=${COVERAGE_MIN:-90}
 
 rm -rf "$out/data" "$out/results"
@@ -43,19 +44,11 @@ extern "C" void __wrap_${symbol}(Vfc_cdu* top) {
 HOOK
 update "$out/hook/coverage_hook.cpp.new" "$out/hook/coverage_hook.cpp"
 
-# Coverage arguments go through EXTRA_VERILATOR_ARGS when dv/tb/build.sh honours it, otherwise
-# through a copy of it in the build folder. The coverage set-up function is split because gcc
-# takes far too long over one function of 14,000 points.
-export EXTRA_VERILATOR_ARGS="--coverage-line --output-split-cfuncs 500"
+# The coverage set-up function is split because gcc takes far too long over one function of
+# 14,000 points.
+export EXTRA_VERILATOR_ARGS="--coverage-line --coverage-user --output-split-cfuncs 500"
 if ! grep -q VM_COVERAGE "$repo"/dv/tb/*.cpp; then
   EXTRA_VERILATOR_ARGS+=" -LDFLAGS -Wl,--wrap=$symbol $out/hook/coverage_hook.cpp"
-fi
-builder=$repo/dv/tb/build.sh
-if ! grep -q EXTRA_VERILATOR_ARGS "$builder"; then
-  sed -e "s|^repo=.*|repo=$repo|" \
-    -e 's|--assert -O2|--assert -O2 $EXTRA_VERILATOR_ARGS|' "$builder" >"$out/hook/build.sh.new"
-  update "$out/hook/build.sh.new" "$out/hook/build.sh"
-  builder=$out/hook/build.sh
 fi
 
 # a testbench newer than every source is reused
@@ -65,36 +58,45 @@ if [ -x "$out/tb/fc_tb" ]; then
 fi
 if [ -z "$stale" ]; then
   echo "coverage: reusing $out/tb/fc_tb"
-elif ! bash "$builder" "$out/tb" >"$out/results/build.log" 2>&1; then
+elif ! bash "$repo/dv/tb/build.sh" "$out/tb" >"$out/results/build.log" 2>&1; then
   tail -20 "$out/results/build.log"
   echo "coverage: testbench build failed"
   exit 1
 fi
 
-# regression list
-export FC_COVERAGE_DIR=$out/data
-grep -v -e '^\s*#' -e '^\s*$' "$repo/dv/tests/cases/regression.list" |
-  xargs -P "$jobs" -L 1 bash -c \
-    '"$0" +test="$1" +seed="$2" >"'"$out"'/results/$1_$2.log" 2>&1 && echo "PASS $1 $2" || echo "FAIL $1 $2"' \
-    "$out/tb/fc_tb" | sort >"$out/results/summary.txt"
+# default-configuration entries of every regression list, each writing its own data folder
+export out
+cat "$repo"/dv/tests/cases/*.list | grep -v -e '^\s*#' -e '^\s*$' |
+  awk 'NF == 2 || $3 == "default" { print $1, $2 }' |
+  xargs -P "$jobs" -L 1 bash -c '
+    mkdir -p "$out/data/$0_$1"
+    if FC_COVERAGE_DIR="$out/data/$0_$1" "$out/tb/fc_tb" +test="$0" +seed="$1" >"$out/results/$0_$1.log" 2>&1
+    then echo "PASS $0 $1"; else echo "FAIL $0 $1"; fi' |
+  sort >"$out/results/summary.txt"
 cat "$out/results/summary.txt"
-echo "$(grep -c '^FAIL' "$out/results/summary.txt") of $(wc -l <"$out/results/summary.txt") tests failed"
+echo "$(grep -c '^FAIL' "$out/results/summary.txt" || true) of $(wc -l <"$out/results/summary.txt") tests failed"
 
-shopt -s nullglob
-files=("$out"/data/*.dat)
-if [ "${#files[@]}" -eq 0 ]; then
-  echo "coverage: no coverage data written"
-  exit 1
-fi
-verilator_coverage --write "$out/merged.dat" "${files[@]}"
+# every run must leave its data, a crash or a lost write fails the report
+missing=0
+for folder in "$out"/data/*/; do
+  if ! compgen -G "$folder*.dat" >/dev/null; then
+    echo "coverage: no data from $(basename "$folder")"
+    missing=1
+  fi
+done
+[ "$missing" -eq 0 ] || exit 1
+verilator_coverage --write "$out/merged.dat" "$out"/data/*/*.dat
 
-# line and branch coverage of rtl/, points merged over instances
-python3 - "$out/merged.dat" "$repo" "$exclusions" "$minimum" <<'PARSE'
+# line and branch coverage of rtl/, points merged over instances, and the cover points
+python3 - "$out/merged.dat" "$repo" "$exclusions" "$waivers" "$minimum" <<'PARSE'
 import collections
+import glob
+import os
 import re
 import sys
 
-merged, repo, exclusions, minimum = sys.argv[1], sys.argv[2], sys.argv[3], float(sys.argv[4])
+merged, repo, exclusions, waivers, minimum = sys.argv[1:5] + [float(sys.argv[5])]
+failures = []
 
 excluded = collections.defaultdict(list)
 with open(exclusions) as handle:
@@ -107,6 +109,17 @@ with open(exclusions) as handle:
             sys.exit(f"coverage: exclusion on line {number} has no reason")
         first, _, last = fields[1].partition("-")
         excluded[fields[0]].append((int(first), int(last or first)))
+
+waived = {}
+with open(waivers) as handle:
+    for number, text in enumerate(handle, 1):
+        text = text.strip()
+        if not text or text.startswith("#"):
+            continue
+        fields = text.split(None, 1)
+        if len(fields) < 2 or "." not in fields[0]:
+            sys.exit(f"coverage: cover waiver on line {number} needs a module.point name and a reason")
+        waived[fields[0]] = fields[1]
 
 def is_excluded(path, line):
     return any(first <= line <= last for first, last in excluded.get(path, []))
@@ -121,18 +134,22 @@ def expand(lines):
 
 line_hits = {}
 branch_hits = {}
+cover_hits = {}
+cover_places = collections.defaultdict(lambda: [0, 0])
 points = 0
 entry = re.compile(r"^C '(.*)' (\d+)$")
 with open(merged) as handle:
-    for text in handle:
-        match = entry.match(text.rstrip("\n"))
-        if not match:
+    for number, text in enumerate(handle, 1):
+        text = text.rstrip("\n")
+        if number == 1 and text.startswith("# SystemC::Coverage"):
             continue
+        match = entry.match(text)
+        if not match:
+            sys.exit(f"coverage: cannot parse line {number} of {merged}")
         points += 1
         fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")[1:])
-        path = fields.get("f", "")
-        if path.startswith(repo + "/"):
-            path = path[len(repo) + 1:]
+        path = os.path.relpath(fields.get("f", ""), repo) if fields.get("f", "").startswith("/") \
+            else fields.get("f", "")
         if not path.startswith("rtl/"):
             continue
         count = int(match.group(2))
@@ -147,6 +164,13 @@ with open(merged) as handle:
             if not is_excluded(path, line):
                 key = (path, line, fields.get("n", ""), fields.get("o", ""))
                 branch_hits[key] = branch_hits.get(key, 0) + count
+        elif kind == "user":
+            if not fields.get("o"):
+                sys.exit(f"coverage: cover point without a name on line {number}")
+            key = f"{os.path.splitext(os.path.basename(path))[0]}.{fields['o']}"
+            cover_hits[key] = cover_hits.get(key, 0) + count
+            cover_places[key][1] += 1
+            cover_places[key][0] += count > 0
 
 if points == 0 or not line_hits or not branch_hits:
     sys.exit("coverage: no line or branch points found for rtl/")
@@ -182,5 +206,44 @@ with open(merged + ".missed_branches", "w") as handle:
         handle.write(f"{key[0]}:{key[1]} {key[3]}\n")
 
 if line_percent < minimum or branch_percent < minimum:
-    sys.exit(f"coverage: below {minimum:.0f}%")
+    failures.append(f"line or branch coverage below {minimum:.0f}%")
+
+# Every cover point written in rtl/ must show up in the data, so a point lost by the build or by
+# a module the default build leaves out is waived by name rather than dropped silently.
+declared = {}
+label = re.compile(r"`FC_COVER\(\s*(\w+)|^\s*(\w+)\s*:\s*cover\s+property\b")
+for path in sorted(glob.glob(os.path.join(repo, "rtl", "*.sv"))):
+    module = os.path.splitext(os.path.basename(path))[0]
+    with open(path) as handle:
+        for text in handle:
+            found = label.search(text.split("//")[0])
+            if found:
+                declared[f"{module}.{found.group(1) or found.group(2)}"] = path
+
+print()
+print(f"{'cover point':48} {'instances hit':>14} {'hits':>10}")
+for key in sorted(set(cover_hits) | set(declared)):
+    if key in cover_hits:
+        hit, total = cover_places[key]
+        text = f"{key:48} {f'{hit}/{total}':>14} {cover_hits[key]:>10}"
+    else:
+        text = f"{key:48} {'not built':>14} {'-':>10}"
+    if cover_hits.get(key, 0) == 0:
+        if key in waived:
+            text += f"  waived: {waived[key]}"
+        else:
+            text += "  NOT HIT"
+            failures.append(f"cover point {key} is not hit and not waived")
+    elif key in waived:
+        text += "  hit, waiver can go"
+    print(text)
+for key in sorted(set(waived) - set(cover_hits) - set(declared)):
+    failures.append(f"cover waiver {key} names no cover point")
+hit_points = sum(1 for key in cover_hits if cover_hits[key] > 0)
+print(f"cover points hit {hit_points} of {len(set(cover_hits) | set(declared))}, "
+      f"{sum(1 for key in waived if cover_hits.get(key, 0) == 0)} waived")
+
+for failure in failures:
+    print(f"coverage: {failure}")
+sys.exit(1 if failures else 0)
 PARSE

@@ -187,13 +187,54 @@ def regression_tests():
         return [line.split() for line in handle if line.strip() and not line.startswith("#")]
 
 
-def run_one(row, build, build_jobs, timeout, survey):
-    copy = os.path.join(build, f"m{row['id']}")
+def build_environment(build_jobs):
+    # nproc follows OMP_NUM_THREADS, and JOBS is read first by every build script
+    environment = dict(os.environ, OMP_NUM_THREADS=str(build_jobs), JOBS=str(build_jobs))
+    if shutil.which("ccache"):
+        environment.setdefault("OBJCACHE", "ccache")
+    environment.setdefault("CCACHE_DIR", os.path.abspath("build/ccache"))
+    environment.setdefault("CCACHE_BASEDIR", os.getcwd())
+    environment.setdefault("CCACHE_SLOPPINESS", "pch_defines,time_macros,include_file_mtime,include_file_ctime")
+    return environment
+
+
+def copy_sources(copy):
     shutil.rmtree(copy, ignore_errors=True)
     os.makedirs(copy)
     for item in ("rtl", "dv", "scripts", "sw"):
         if os.path.exists(item):
             shutil.copytree(item, os.path.join(copy, item))
+
+
+def warm_up(rows, build, build_jobs):
+    """Build the unmodified testbench in a copy laid out like a mutant's and run every top-level
+    test once. The build fills the compiler cache, so each mutant recompiles only the C++ that
+    its own line changes, and a test that fails without a mutant would kill nothing."""
+    tests = sorted({tuple((row["test"].split(":", 1)[1] + ":1").split(":")[:2]) for row in rows
+                    if row["test"].startswith("top:")})
+    if not tests:
+        return True
+    copy = os.path.join(build, "unmodified")
+    copy_sources(copy)
+    log_path = os.path.join(build, "unmodified.log")
+    with open(log_path, "w") as log:
+        for command in ["dv/tb/build.sh build/tb"] + [f"build/tb/fc_tb +test={test} +seed={seed}"
+                                                     for test, seed in tests]:
+            log.write(f"== {command}\n")
+            log.flush()
+            code = subprocess.run(["bash", "-c", command], cwd=copy, stdout=log, stderr=subprocess.STDOUT,
+                                  env=build_environment(build_jobs)).returncode
+            log.write(f"== exit {code}\n")
+            if code != 0:
+                print(f"unmodified design fails '{command}', see {log_path}")
+                return False
+    print(f"unmodified design passes {' '.join(f'{test}:{seed}' for test, seed in tests)}", flush=True)
+    return True
+
+
+def run_one(row, build, build_jobs, timeout, survey):
+    copy = os.path.join(build, f"m{row['id']}")
+    copy_sources(copy)
     if not apply(row, copy):
         return "line-gone", []
 
@@ -215,8 +256,7 @@ def run_one(row, build, build_jobs, timeout, survey):
         if survey:
             tests += [tuple(entry) for entry in regression_tests() if tuple(entry) != tests[0]]
 
-    # nproc follows OMP_NUM_THREADS, which bounds the make jobs of every Verilator build
-    environment = dict(os.environ, OMP_NUM_THREADS=str(build_jobs))
+    environment = build_environment(build_jobs)
     log_path = os.path.join(build, f"m{row['id']}.log")
     deadline = time.monotonic() + timeout
     codes = []
@@ -264,6 +304,11 @@ def run(build, units, ids, jobs, build_jobs, timeout, record, survey):
     os.makedirs(build, exist_ok=True)
     build = os.path.abspath(build)
     started = time.monotonic()
+    if not warm_up(rows, build, max(jobs * build_jobs, 1)):
+        return 1
+
+    # unit rows first, because each runs a whole unit suite and takes longest
+    rows = sorted(rows, key=lambda row: (not row["test"].startswith("unit:"), int(row["id"])))
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         futures = {pool.submit(run_one, row, build, build_jobs, timeout, survey): row for row in rows}

@@ -7,19 +7,29 @@ out=$(mkdir -p "${1:-$repo/build/tb}" && cd "${1:-$repo/build/tb}" && pwd)
 filelist=${FILELIST:-$repo/rtl/fc_cdu.f}
 jobs=${JOBS:-$(nproc)}
 
-# paths in the file list are relative to the repository root
-sources=$(grep -v -e '^[[:space:]]*$' -e '^[[:space:]]*#' -e '^[[:space:]]*//' "$filelist" |
-  sed -e "s|^+incdir+|+incdir+$repo/|" -e "/^[-+]/!s|^|$repo/|")
+# Verilator runs in the repository and is given relative paths, because it writes the source
+# names into the C++ it generates. A copy of the repository with one line changed then generates
+# the same files for every module it left alone, and ccache reuses their objects.
+cd "$repo"
+sources=$(grep -v -e '^[[:space:]]*$' -e '^[[:space:]]*#' -e '^[[:space:]]*//' "$filelist")
+
+# compiler cache
+if [ -z "${OBJCACHE+set}" ] && command -v ccache >/dev/null; then
+  export OBJCACHE=ccache
+fi
+export CCACHE_DIR="${CCACHE_DIR:-$repo/build/ccache}"
+export CCACHE_BASEDIR="$repo"
+export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
 
 # testbench probes bound into the top
-probes=$(ls "$repo"/dv/tb/*.sv 2>/dev/null || true)
+probes=$(ls dv/tb/*.sv 2>/dev/null || true)
 
 # the model self-test has its own main
-model=$(ls "$repo"/dv/model/*.cpp | grep -v selftest)
+model=$(ls dv/model/*.cpp | grep -v selftest)
 
 # PARAMS carries -G overrides of a build configuration, EXTRA_VERILATOR_ARGS adds options such as coverage
-verilator --cc --exe --build --assert -O2 -j "$jobs" ${PARAMS:-} ${EXTRA_VERILATOR_ARGS:-} \
+verilator --cc --exe --build --assert -O2 -j "$jobs" --output-groups 0 ${PARAMS:-} ${EXTRA_VERILATOR_ARGS:-} \
   --top-module fc_cdu -Mdir "$out/obj" -o "$out/fc_tb" \
-  +incdir+"$repo/rtl" \
+  +incdir+rtl \
   -CFLAGS "-std=c++17 -O2 -DVL_USER_STOP -I$repo/dv/tb -I$repo/dv/model -I$repo/sw" \
-  $sources $probes "$repo"/dv/tb/*.cpp $model
+  $sources $probes dv/tb/*.cpp $model

@@ -2,7 +2,7 @@
 set -euo pipefail
 root="$(cd "$(dirname "$0")/../../.." && pwd)"
 out="$(realpath -m "${1:-$root/build/coinc}")"
-here="$root/dv/unit/coinc"
+here=dv/unit/coinc
 mkdir -p "$out"
 
 sources=(rtl/fc_pkg.sv rtl/fc_fifo.sv rtl/fc_skid.sv rtl/fc_ram_1r1w.sv rtl/fc_coinc_pkg.sv
@@ -11,7 +11,7 @@ sources=(rtl/fc_pkg.sv rtl/fc_fifo.sv rtl/fc_skid.sv rtl/fc_ram_1r1w.sv rtl/fc_c
 status=0
 
 for delayed in 1 0; do
-  (cd "$root" && verilator --cc --exe --build --assert -O2 -j "${JOBS:-$(nproc)}" \
+  (cd "$root" && verilator --cc --exe --build --assert -O2 -j "${JOBS:-$(nproc)}" --output-groups 0 \
     --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style \
     -Irtl -GDelayedEn=$delayed --top-module tb_coinc \

@@ -4,13 +4,14 @@ root=$(cd "$(dirname "$0")/../../.." && pwd)
 build=$(realpath -m "${1:-$root/build/hist}")
 mkdir -p "$build"
 
-verilator --cc --exe --build -j "${JOBS:-$(nproc)}" --assert -Wno-fatal \
-  -Mdir "$build/obj" -I"$root/rtl" \
+cd "$root"
+verilator --cc --exe --build -j "${JOBS:-$(nproc)}" --output-groups 0 --assert -Wno-fatal \
+  -Mdir "$build/obj" -Irtl \
   -CFLAGS "-O2 -std=c++17" \
   --top-module tb_hist \
-  "$root/rtl/fc_pkg.sv" "$root/rtl/fc_fifo.sv" "$root/rtl/fc_ram_1r1w.sv" \
-  "$root"/rtl/fc_hist_*.sv "$root/rtl/fc_hist.sv" \
-  "$root/dv/unit/hist/tb_hist.sv" "$root/dv/unit/hist/tb_hist.cpp" \
+  rtl/fc_pkg.sv rtl/fc_fifo.sv rtl/fc_ram_1r1w.sv \
+  rtl/fc_hist_*.sv rtl/fc_hist.sv \
+  dv/unit/hist/tb_hist.sv dv/unit/hist/tb_hist.cpp \
   >"$build/verilator.log" 2>&1 || { cat "$build/verilator.log"; exit 1; }
 
 status=0

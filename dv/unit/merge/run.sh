@@ -2,7 +2,7 @@
 set -euo pipefail
 root="$(cd "$(dirname "$0")/../../.." && pwd)"
 out="$(realpath -m "${1:-$root/build/merge}")"
-here="$root/dv/unit/merge"
+here=dv/unit/merge
 mkdir -p "$out"
 
 sources=(rtl/fc_pkg.sv rtl/fc_skid.sv rtl/fc_merge_node.sv rtl/fc_merge.sv)
@@ -10,7 +10,7 @@ status=0
 
 for links in 2 4 32; do
   dir="$out/n$links"
-  (cd "$root" && verilator --cc --exe --build --assert -O2 -j "${JOBS:-$(nproc)}" \
+  (cd "$root" && verilator --cc --exe --build --assert -O2 -j "${JOBS:-$(nproc)}" --output-groups 0 \
     --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style \
     -Irtl -GNumLinks="$links" --top-module fc_merge \

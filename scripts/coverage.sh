@@ -50,6 +50,8 @@ export EXTRA_VERILATOR_ARGS="--coverage-line --coverage-user --output-split-cfun
 if ! grep -q VM_COVERAGE "$repo"/dv/tb/*.cpp; then
   EXTRA_VERILATOR_ARGS+=" -LDFLAGS -Wl,--wrap=$symbol $out/hook/coverage_hook.cpp"
 fi
+echo "$EXTRA_VERILATOR_ARGS" >"$out/hook/arguments.new"
+update "$out/hook/arguments.new" "$out/hook/arguments"
 
 # a testbench newer than every source is reused
 stale=yes

@@ -206,10 +206,10 @@ def copy_sources(copy):
             shutil.copytree(item, os.path.join(copy, item))
 
 
+# The unmodified testbench is built first, in a copy laid out like a mutant's, so the compiler cache
+# holds every object a mutant leaves alone. Each top-level test must pass on it, or its failure on a
+# mutant would prove nothing.
 def warm_up(rows, build, build_jobs):
-    """Build the unmodified testbench in a copy laid out like a mutant's and run every top-level
-    test once. The build fills the compiler cache, so each mutant recompiles only the C++ that
-    its own line changes, and a test that fails without a mutant would kill nothing."""
     tests = sorted({tuple((row["test"].split(":", 1)[1] + ":1").split(":")[:2]) for row in rows
                     if row["test"].startswith("top:")})
     if not tests:

@@ -4,12 +4,13 @@ set -e
 
 repo=$(cd "$(dirname "$0")/../.." && pwd)
 out=$(mkdir -p "${1:-$repo/build/tb}" && cd "${1:-$repo/build/tb}" && pwd)
-filelist=${FILELIST:-$repo/rtl/fc_cdu.f}
+filelist=$(realpath "${FILELIST:-$repo/rtl/fc_cdu.f}")
 jobs=${JOBS:-$(nproc)}
 
-# Verilator runs in the repository and is given relative paths, because it writes the source
-# names into the C++ it generates. A copy of the repository with one line changed then generates
-# the same files for every module it left alone, and ccache reuses their objects.
+# Verilator runs in the repository with relative paths, because it writes the source names into
+# the C++ it generates. A copy of the repository with one line changed then generates the same
+# files wherever the change does not reach, and ccache reuses their objects. Output grouping is
+# off for the same reason, as the groups would otherwise follow -j.
 cd "$repo"
 sources=$(grep -v -e '^[[:space:]]*$' -e '^[[:space:]]*#' -e '^[[:space:]]*//' "$filelist")
 

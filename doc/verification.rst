@@ -62,9 +62,16 @@ Running
 number). For every row it copies ``rtl/``, ``dv/``, ``scripts/`` and ``sw/`` into the build folder,
 applies the fault, elaborates ``fc_cdu`` with Verilator, builds the row's test and runs it. A
 failing test kills the mutant, and this includes an assertion and the testbench watchdog. A build
-error and a time-out (``--timeout``, 1,800 s by default) are never kills. Mutants run in parallel
-(``--jobs``, 4 by default), and each Verilator build is limited to ``--build-jobs`` make jobs
-(2 by default) through ``OMP_NUM_THREADS``, which ``nproc`` honours in every build script. The
+error and a time-out (``--timeout``, 1,800 s by default) are never kills.
+
+Before the rows run, the unmodified testbench is built in a copy laid out like a mutant's, and each
+top-level test named in the rows must pass on it. The Verilator builds of ``make test``, ``make
+coverage`` and ``make mutants`` go through ccache, which ``.ci/run`` installs, with its store in the
+build folder. The testbench build gives Verilator paths relative to the
+repository and turns output grouping off, so a mutant generates the same C++ as the unmodified
+design wherever its line does not reach, and only those files are compiled again. Mutants run in
+parallel (``--jobs``, which ``make mutants`` sets to ``JOBS``), and each build is limited to
+``--build-jobs`` make jobs (1 under ``make mutants``) through ``JOBS`` and ``OMP_NUM_THREADS``. The
 run ends with the count of killed, waived and surviving rows and its wall time, and ``--record``
 writes ``killed`` into the status column.
 
@@ -127,7 +134,15 @@ has every link joined and M tied off, so joining, leaving and M are covered by s
 Coverage
 --------
 
-``make coverage`` builds the top-level testbench with Verilator line and branch coverage, runs the
-regression lists and reports line and branch coverage of ``rtl/`` counted per source line with all
-instances merged. It fails below 90 percent or when the coverage data is missing. Exclusions are
-listed with their reasons in ``scripts/coverage_exclusions.txt``, which holds none.
+``make coverage`` builds the top-level testbench with Verilator line, branch and user coverage, runs
+the default-configuration entries of every regression list and reports line and branch coverage of
+``rtl/`` counted per source line with all instances merged. It fails below 90 percent, when a run
+leaves no coverage data, or when a line of the merged data cannot be parsed. Exclusions are listed
+with their reasons in ``scripts/coverage_exclusions.txt``, which holds none.
+
+The report also lists every SVA cover point written in ``rtl/`` (``FC_COVER`` or a labelled
+``cover property``) as ``module.name``, with the number of its instances that were hit and its
+count summed over all instances. A point that no run hits, or that the default build does not
+contain, fails the target unless ``scripts/cover_waivers.txt`` names it with its reason. A waiver
+that names no cover point fails it too. The cover points of the unit testbenches are not
+collected.

@@ -212,7 +212,7 @@ if line_percent < minimum or branch_percent < minimum:
 
 # Every cover point written in rtl/ must show up in the data, so a point lost by the build or by
 # a module the default build leaves out is waived by name rather than dropped silently.
-declared = {}
+declared = set()
 label = re.compile(r"`FC_COVER\(\s*(\w+)|^\s*(\w+)\s*:\s*cover\s+property\b")
 for path in sorted(glob.glob(os.path.join(repo, "rtl", "*.sv"))):
     module = os.path.splitext(os.path.basename(path))[0]
@@ -220,11 +220,12 @@ for path in sorted(glob.glob(os.path.join(repo, "rtl", "*.sv"))):
         for text in handle:
             found = label.search(text.split("//")[0])
             if found:
-                declared[f"{module}.{found.group(1) or found.group(2)}"] = path
+                declared.add(f"{module}.{found.group(1) or found.group(2)}")
 
+known = set(cover_hits) | declared
 print()
 print(f"{'cover point':48} {'instances hit':>14} {'hits':>10}")
-for key in sorted(set(cover_hits) | set(declared)):
+for key in sorted(known):
     if key in cover_hits:
         hit, total = cover_places[key]
         text = f"{key:48} {f'{hit}/{total}':>14} {cover_hits[key]:>10}"
@@ -239,11 +240,11 @@ for key in sorted(set(cover_hits) | set(declared)):
     elif key in waived:
         text += "  hit, waiver can go"
     print(text)
-for key in sorted(set(waived) - set(cover_hits) - set(declared)):
+for key in sorted(set(waived) - known):
     failures.append(f"cover waiver {key} names no cover point")
 hit_points = sum(1 for key in cover_hits if cover_hits[key] > 0)
-print(f"cover points hit {hit_points} of {len(set(cover_hits) | set(declared))}, "
-      f"{sum(1 for key in waived if cover_hits.get(key, 0) == 0)} waived")
+print(f"cover points hit {hit_points} of {len(known)}, "
+      f"{sum(1 for key in waived if key in known and cover_hits.get(key, 0) == 0)} waived")
 
 for failure in failures:
     print(f"coverage: {failure}")

@@ -307,10 +307,16 @@ def run(build, units, ids, jobs, build_jobs, timeout, record, survey):
     if not warm_up(rows, build, max(jobs * build_jobs, 1)):
         return 1
 
-    # unit rows first, because each runs a whole unit suite and takes longest
+    # An equivalence claim is proved again on every run. The proofs go first, because each takes
+    # longer than any mutant, and each may use every core, as eqy runs thousands of short solver
+    # jobs that the mutant builds leave room for. Unit rows come next, as each runs a whole suite.
+    claims = [row for row in rows if row.get("status", "").startswith("proved-equivalent")]
     rows = sorted(rows, key=lambda row: (not row["test"].startswith("unit:"), int(row["id"])))
     results = {}
+    proofs = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for row in claims:
+            proofs[row["id"]] = pool.submit(prove, os.path.join(build, "prove"), {row["id"]}, max(jobs, 2))
         futures = {pool.submit(run_one, row, build, build_jobs, timeout, survey): row for row in rows}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
@@ -335,9 +341,8 @@ def run(build, units, ids, jobs, build_jobs, timeout, record, survey):
     for row in missed:
         print(f"  mutant {row['id']}: {results[row['id']]} ({row['file']}:{row['line']})")
 
-    # an equivalence claim is proved again on every run, and at most two rows may be waived
-    proved = [row["id"] for row in waived if row["status"].startswith("proved-equivalent")]
-    unproved = prove(os.path.join(build, "prove"), set(proved), 2) if proved else 0
+    # a killed row needs no proof, and at most two rows may be waived
+    unproved = sum(proofs[row["id"]].result() for row in waived if row["id"] in proofs)
     waivers = [row for row in table if row.get("status", "").startswith("waived")]
     if len(waivers) > 2:
         print(f"{len(waivers)} rows are waived, more than the two allowed")

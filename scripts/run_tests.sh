@@ -42,17 +42,26 @@ for dir in dv/unit/*/; do
 done
 
 # every configuration named in the regression lists gets its own testbench build
+build_config() {
+  if PARAMS="${params[$1]}" dv/tb/build.sh "$build/tb_$1" >"$results/build_$1.log" 2>&1; then
+    echo PASS >"$results/build_$1.status"
+  else
+    echo FAIL >"$results/build_$1.status"
+  fi
+}
 lists=$(ls dv/tests/cases/*.list)
 configs=$(cat $lists | grep -v '^\s*#' | awk 'NF >= 2 { print (NF >= 3 ? $3 : "default") }' | sort -u)
 for config in $configs; do
   [ -n "${params[$config]+set}" ] || { echo "unknown configuration $config"; exit 1; }
-  (
-    if PARAMS="${params[$config]}" dv/tb/build.sh "$build/tb_$config" >"$results/build_$config.log" 2>&1; then
-      echo PASS >"$results/build_$config.status"
-    else
-      echo FAIL >"$results/build_$config.status"
-    fi
-  ) &
+done
+
+# The default build goes first, so the other builds find its testbench objects in the compiler
+# cache, while the unit testbenches run beside it.
+if grep -qx default <<<"$configs"; then
+  build_config default
+fi
+for config in $configs; do
+  [ "$config" = default ] || build_config "$config" &
 done
 wait
 

@@ -191,20 +191,19 @@ begin
   resting := false;
 end;
 
--- increments
-ruleset a: addr_t do
+-- increments, and for a miss the victim. Any line that qualifies may be taken, which covers the
+-- order of the design and its choice made a cycle ahead.
+ruleset a: addr_t; victim: line_t do
   rule "increment"
     incr_left > 0
   ==>
   var hit: boolean;
-  var victim: line_t;
-  var found: boolean;
   begin
     hit := false;
     for l: line_t do
       if lines[l].state != Invalid & lines[l].tag = a then
         -- a line being drained takes no increment until it is invalidated
-        if lines[l].drain then
+        if lines[l].drain | victim != 0 then
           return;
         endif;
         hit := true;
@@ -215,29 +214,9 @@ ruleset a: addr_t do
     endfor;
 
     if !hit then
-      found := false;
-      for l: line_t do
-        if !found & lines[l].state = Invalid then
-          found := true;
-          victim := l;
-        endif;
-      endfor;
-      -- a line waiting for its write response only when no other line can go
-      for l: line_t do
-        if !found & lines[l].state = Resident & !lines[l].drain
-           & !lines[l].write_busy then
-          found := true;
-          victim := l;
-        endif;
-      endfor;
-      for l: line_t do
-        if !found & lines[l].state = Resident & !lines[l].drain
-           & lines[l].unwritten = 0 then
-          found := true;
-          victim := l;
-        endif;
-      endfor;
-      if !found then
+      -- filling and drained lines stay, and so does a dirty line with its write outstanding
+      if lines[victim].state = Filling | lines[victim].drain
+         | (lines[victim].write_busy & lines[victim].unwritten > 0) then
         return;
       endif;
       if lines[victim].state = Resident & lines[victim].unwritten > 0 then

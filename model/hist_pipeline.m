@@ -22,6 +22,7 @@ type
   fifo_fill_t: 0..NumLines;
   epoch_t: 0..1;
   op_t: enum { OpIncr, OpAlloc, OpMerge, OpWrite };
+  line_set: array [line_t] of boolean;
   kind_t: enum { KindIncr, KindToken };
 
   item_rec: record
@@ -102,6 +103,14 @@ var
   ar_valid: boolean;
   ar_line: line_t;
 
+  -- write-back and victims chosen a cycle ahead
+  write_found: boolean;
+  write_line: line_t;
+  victim_found: boolean;
+  first_victim: line_t;
+  second_victim: line_t;
+  victim_pointer: line_t;
+
   -- memory side
   ar_out: array [line_t] of boolean;
   ar_addr: array [line_t] of addr_t;
@@ -181,6 +190,56 @@ begin
     endif;
   endfor;
   return n;
+end;
+
+-- first line of a set at or after the pointer, wrapping
+function next_from(lines_in: line_set; pointer: line_t): line_t;
+begin
+  for i: line_t do
+    if lines_in[i] & i >= pointer then
+      return i;
+    endif;
+  endfor;
+  for i: line_t do
+    if lines_in[i] then
+      return i;
+    endif;
+  endfor;
+  error "empty line set";
+end;
+
+-- last line of a set before the pointer, wrapping
+function last_before(lines_in: line_set; pointer: line_t): line_t;
+var found: line_t;
+begin
+  for i: line_t do
+    if lines_in[i] then
+      found := i;
+    endif;
+  endfor;
+  for i: line_t do
+    if lines_in[i] & i < pointer then
+      found := i;
+    endif;
+  endfor;
+  return found;
+end;
+
+function spare(l: line_t): boolean;
+begin
+  return lines[l].valid & !lines[l].filling & !lines[l].drain
+         & (!lines[l].write_busy | lines[l].unwritten = 0);
+end;
+
+function usable(l: line_t): boolean;
+begin
+  return !lines[l].valid | spare(l);
+end;
+
+function write_candidate(l: line_t): boolean;
+begin
+  return lines[l].valid & !lines[l].filling & !lines[l].write_busy
+         & lines[l].unwritten > 0 & (age_due | lines[l].drain);
 end;
 
 function pipeline_empty(): boolean;
@@ -289,6 +348,12 @@ begin
   draining := false;
   ar_valid := false;
   undefine ar_line;
+  write_found := false;
+  undefine write_line;
+  victim_found := false;
+  undefine first_victim;
+  undefine second_victim;
+  victim_pointer := 0;
   closing := false;
   awaiting := false;
   r_in.valid := false;
@@ -314,8 +379,10 @@ end;
 endruleset;
 
 -- One firing is one clock cycle. Each line holds one counter, because the
--- sixteen slots of a line never interact. The choice offers nothing (0), an
--- increment (1 to NumAddrs) or a token without and with a new frame.
+-- sixteen slots of a line never interact. Every choice reads the state at the
+-- start of the cycle, as the registers of the design do. The choice offers
+-- nothing (0), an increment (1 to NumAddrs) or a token without and with a new
+-- frame.
 ruleset choice: 0..NumAddrs+2 do
   rule "clock"
     true
@@ -334,8 +401,7 @@ ruleset choice: 0..NumAddrs+2 do
   var hit_line: line_t;
   var victim: line_t;
   var found: boolean;
-  var cand: line_t;
-  var wb_found: boolean;
+  var room: boolean;
   var n_valid: boolean;
   var n_op: op_t;
   var n_line: line_t;
@@ -343,30 +409,72 @@ ruleset choice: 0..NumAddrs+2 do
   var n_fill: count_t;
   var n_push: boolean;
   var n_push_addr: addr_t;
-  var head: line_t;
   var l: line_t;
   var c_hit: array [line_t] of boolean;
+  var leaving: array [line_t] of boolean;
+  var frame_done: boolean;
+  var ar_move: boolean;
+  var ar_head: line_t;
+  var invalid: line_set;
+  var clean: line_set;
+  var idle: line_set;
+  var waiting: line_set;
+  var next_write_found: boolean;
+  var next_write_line: line_t;
+  var next_victim_found: boolean;
+  var next_first: line_t;
+  var next_second: line_t;
   begin
-    -- compare stage against the tags at the start of the cycle
+    -- flags at the start of the cycle
     for i: line_t do
       c_hit[i] := c_valid & c_item.kind = KindIncr & lines[i].valid
                   & lines[i].tag = c_item.addr;
+      leaving[i] := lines[i].drain & lines[i].valid & !lines[i].filling
+                    & !lines[i].write_busy & lines[i].unwritten = 0;
+      invalid[i] := !lines[i].valid;
+      clean[i] := spare(i) & !lines[i].write_busy & lines[i].unwritten = 0;
+      idle[i] := spare(i) & !lines[i].write_busy & lines[i].unwritten > 0;
+      waiting[i] := spare(i) & lines[i].write_busy;
     endfor;
-    -- the read issued this cycle sees the array before this cycle's write
-    next_read_valid := false;
-    undefine next_read;
-    n_valid := false;
-    undefine n_op;
-    undefine n_line;
-    undefine n_addr;
-    undefine n_fill;
-    n_push := false;
-    undefine n_push_addr;
-    alloc := false;
-    undefine alloc_line;
-    undefine alloc_addr;
+    frame_done := draining & forall i: line_t do !lines[i].drain endforall
+                  & forall s: slot_t do s >= pending_count | !pending[s].drain endforall;
+    ar_move := false;
+    if !ar_valid & fill_fifo_count > 0 then
+      ar_head := fill_fifo[0];
+      ar_move := !write_pending(lines[ar_head].tag);
+    endif;
 
-    -- execute: bypass, modify, write
+    -- write-back and victims for the next cycle
+    next_write_found := false;
+    for i: line_t do
+      if !next_write_found & write_candidate(i) then
+        next_write_found := true;
+        next_write_line := i;
+      endif;
+    endfor;
+    next_victim_found := true;
+    if exists i: line_t do invalid[i] endexists then
+      next_first := next_from(invalid, 0);
+      next_second := last_before(invalid, 0);
+    elsif exists i: line_t do clean[i] endexists then
+      next_first := next_from(clean, victim_pointer);
+      next_second := last_before(clean, victim_pointer);
+    elsif exists i: line_t do idle[i] endexists then
+      next_first := next_from(idle, victim_pointer);
+      next_second := last_before(idle, victim_pointer);
+    elsif exists i: line_t do waiting[i] endexists then
+      next_first := next_from(waiting, victim_pointer);
+      next_second := last_before(waiting, victim_pointer);
+    else
+      next_victim_found := false;
+    endif;
+
+    next_read_valid := false;
+    n_valid := false;
+    n_push := false;
+    alloc := false;
+
+    -- execute: bypass, modify, write, and the write data a cycle after its push
     if e_valid then
       if bypass_valid & bypass_line = e_line then
         old := bypass_data;
@@ -392,40 +500,19 @@ ruleset choice: 0..NumAddrs+2 do
       if e_push then
         assert queue_count < QueueDepth "write queue overflow";
         queue[queue_count].addr := e_push_addr;
-        queue[queue_count].data := old;
+        if e_op = OpMerge then
+          queue[queue_count].data := result;
+        else
+          queue[queue_count].data := old;
+        endif;
         queue_count := queue_count + 1;
       endif;
-    endif;
-
-    -- drain invalidation beside the arbiter
-    for i: line_t do
-      if lines[i].drain & lines[i].valid & !lines[i].filling
-         & !lines[i].write_busy & lines[i].unwritten = 0 then
-        clear_line(i);
-      endif;
-    endfor;
-    if draining & forall i: line_t do !lines[i].drain endforall
-       & forall s: slot_t do s >= pending_count | !pending[s].drain endforall then
-      for a: addr_t do
-        if !issued_new[a] then
-          assert !cached(a) "closed frame still cached";
-          assert !write_pending(a) "closed frame write outstanding";
-          assert memory[a] = sat_add(0, issued[a] - lost[a]) "closed frame count wrong";
-          memory[a] := 0;
-          issued[a] := 0;
-          lost[a] := 0;
-          saturated[a] := 0;
-        endif;
-        issued_new[a] := false;
-      endfor;
-      draining := false;
-      closing := false;
-      awaiting := false;
     endif;
 
     -- decide: one operation a cycle
     op_taken := false;
     d_done := false;
+    room := pending_count < ListDepth & queue_count < QueueDepth;
 
     if r_in.valid then
       op_taken := true;
@@ -444,6 +531,15 @@ ruleset choice: 0..NumAddrs+2 do
         n_line := l;
         n_addr := lines[l].tag;
         n_fill := r_in.data;
+        -- a due or drained line is written back with the merged data
+        if (age_due | lines[l].drain) & room then
+          assert lines[l].unwritten > 0 "fill return without increments";
+          push_pending(lines[l].tag, lines[l].unwritten, true, l);
+          lines[l].unwritten := 0;
+          lines[l].write_busy := true;
+          n_push := true;
+          n_push_addr := lines[l].tag;
+        endif;
       endif;
       r_in.valid := false;
       undefine r_in.data;
@@ -473,29 +569,22 @@ ruleset choice: 0..NumAddrs+2 do
       undefine b_in_failed;
     endif;
 
-    if !op_taken & pending_count < ListDepth
-       & queue_count + (e_push ? 1 : 0) < QueueDepth then
-      wb_found := false;
-      for i: line_t do
-        if !wb_found & lines[i].valid & !lines[i].filling & !lines[i].write_busy
-           & lines[i].unwritten > 0 & (age_due | lines[i].drain) then
-          wb_found := true;
-          cand := i;
-        endif;
-      endfor;
-      if wb_found then
+    -- the write-back chosen last cycle, if the line still qualifies
+    if !op_taken & write_found & room then
+      if write_candidate(write_line) then
         op_taken := true;
-        push_pending(lines[cand].tag, lines[cand].unwritten, true, cand);
-        lines[cand].unwritten := 0;
-        lines[cand].write_busy := true;
+        l := write_line;
+        push_pending(lines[l].tag, lines[l].unwritten, true, l);
+        lines[l].unwritten := 0;
+        lines[l].write_busy := true;
         next_read_valid := true;
-        next_read := ram[cand];
+        next_read := ram[l];
         n_valid := true;
         n_op := OpWrite;
-        n_line := cand;
-        n_addr := lines[cand].tag;
+        n_line := l;
+        n_addr := lines[l].tag;
         n_push := true;
-        n_push_addr := lines[cand].tag;
+        n_push_addr := lines[l].tag;
       endif;
     endif;
 
@@ -561,56 +650,40 @@ ruleset choice: 0..NumAddrs+2 do
           endif;
         else
           assert !cached(d_item.addr) "miss on a cached address";
-          -- victim: an invalid line, then an idle resident line, then a clean one
-          -- still waiting for its write response
+          -- the first victim chosen last cycle, else the second, if it still qualifies
           found := false;
-          for i: line_t do
-            if !found & !lines[i].valid then
+          if victim_found then
+            if usable(first_victim) then
               found := true;
-              victim := i;
-            endif;
-          endfor;
-          for i: line_t do
-            if !found & lines[i].valid & !lines[i].filling & !lines[i].drain
-               & !lines[i].write_busy then
+              victim := first_victim;
+            elsif usable(second_victim) then
               found := true;
-              victim := i;
+              victim := second_victim;
             endif;
-          endfor;
-          for i: line_t do
-            if !found & lines[i].valid & !lines[i].filling & !lines[i].drain
-               & lines[i].unwritten = 0 then
-              found := true;
-              victim := i;
-            endif;
-          endfor;
-          if found & fill_count < MaxFills then
-            if lines[victim].valid & lines[victim].unwritten > 0 then
-              if pending_count < ListDepth
-                 & queue_count + (e_push ? 1 : 0) < QueueDepth then
-                push_pending(lines[victim].tag, lines[victim].unwritten, false, victim);
-                n_push := true;
-                n_push_addr := lines[victim].tag;
-              else
-                found := false;
-              endif;
-            endif;
-          else
-            found := false;
           endif;
-          if found then
+          if found & fill_count < MaxFills
+             & (!lines[victim].valid | lines[victim].unwritten = 0 | room) then
             d_done := true;
             alloc := true;
             alloc_line := victim;
             alloc_addr := d_item.addr;
             next_read_valid := true;
             next_read := ram[victim];
+            if lines[victim].valid then
+              victim_pointer := (victim + 1) % NumLines;
+            endif;
             if lines[victim].write_busy then
+              assert lines[victim].unwritten = 0 "dirty victim with a write outstanding";
               for s: slot_t do
                 if s < pending_count & pending[s].owned & pending[s].line = victim then
                   pending[s].owned := false;
                 endif;
               endfor;
+            endif;
+            if lines[victim].valid & lines[victim].unwritten > 0 then
+              push_pending(lines[victim].tag, lines[victim].unwritten, false, victim);
+              n_push := true;
+              n_push_addr := lines[victim].tag;
             endif;
             clear_line(victim);
             lines[victim].valid := true;
@@ -659,6 +732,33 @@ ruleset choice: 0..NumAddrs+2 do
       endif;
     endif;
 
+    -- drained lines leave once clean and idle
+    for i: line_t do
+      if leaving[i] then
+        assert lines[i].valid & lines[i].drain & !lines[i].write_busy
+               & lines[i].unwritten = 0 "drained line changed as it left";
+        clear_line(i);
+      endif;
+    endfor;
+
+    if frame_done then
+      for a: addr_t do
+        if !issued_new[a] then
+          assert !cached(a) "closed frame still cached";
+          assert !write_pending(a) "closed frame write outstanding";
+          assert memory[a] = sat_add(0, issued[a] - lost[a]) "closed frame count wrong";
+          memory[a] := 0;
+          issued[a] := 0;
+          lost[a] := 0;
+          saturated[a] := 0;
+        endif;
+        issued_new[a] := false;
+      endfor;
+      draining := false;
+      closing := false;
+      awaiting := false;
+    endif;
+
     -- compare to decide, against the tags at the start of the cycle
     if d_done | !d_valid then
       if c_valid then
@@ -679,20 +779,31 @@ ruleset choice: 0..NumAddrs+2 do
       endif;
     endif;
 
-    -- fill requests move to the read address register once no write of the address is outstanding
-    if !ar_valid & fill_fifo_count > 0 then
-      head := fill_fifo[0];
-      if !write_pending(lines[head].tag) then
-        ar_valid := true;
-        ar_line := head;
-        for f: fifo_t do
-          if f + 1 < fill_fifo_count then
-            fill_fifo[f] := fill_fifo[f + 1];
-          endif;
-        endfor;
-        fill_fifo_count := fill_fifo_count - 1;
-        undefine fill_fifo[fill_fifo_count];
-      endif;
+    -- the fill at the head of the queue goes to the read address register
+    if ar_move then
+      ar_valid := true;
+      ar_line := ar_head;
+      for f: fifo_t do
+        if f + 1 < fill_fifo_count then
+          fill_fifo[f] := fill_fifo[f + 1];
+        endif;
+      endfor;
+      fill_fifo_count := fill_fifo_count - 1;
+      undefine fill_fifo[fill_fifo_count];
+    endif;
+
+    write_found := next_write_found;
+    undefine write_line;
+    if next_write_found then
+      write_line := next_write_line;
+    endif;
+    -- victims are read only by an increment in the decide stage
+    victim_found := next_victim_found & d_valid & d_item.kind = KindIncr;
+    undefine first_victim;
+    undefine second_victim;
+    if victim_found then
+      first_victim := next_first;
+      second_victim := next_second;
     endif;
 
     -- source
@@ -820,6 +931,16 @@ invariant "one line per address"
   forall i: line_t do forall j: line_t do
     (i != j & lines[i].valid & lines[j].valid) -> lines[i].tag != lines[j].tag
   endforall endforall;
+
+invariant "one write per address in flight"
+  forall i: slot_t do forall j: slot_t do
+    (i < j & j < pending_count) -> pending[i].addr != pending[j].addr
+  endforall endforall;
+
+invariant "write busy only on resident lines"
+  forall l: line_t do
+    lines[l].write_busy -> (lines[l].valid & !lines[l].filling)
+  endforall;
 
 invariant "fill count"
   fill_count = filling_lines() & fill_count <= MaxFills;

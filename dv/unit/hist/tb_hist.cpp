@@ -28,12 +28,20 @@ constexpr int kLines = 32;
 constexpr uint16_t kMax = 0xffff;
 
 // count latency terms: the upstream part (merge wait S + 64 ns, group close W + 8 ns at the
-// default 4 ns window, 40 ns of pipeline), and the histogrammer's bound in cycles (fixed path,
-// input queue, decide cycles of fill returns, write responses and write-backs, read channel
-// order, memory latency)
-constexpr double kUpstreamNs = 2064.0 + 12.0 + 40.0;
+// default 4 ns window, 30 cycles from the merge to the histogrammer's input), and the
+// histogrammer's bound in cycles (fixed path, input queue, decide cycles of fill returns, write
+// responses and write-backs, read channel order, memory latency)
+constexpr double kUpstreamNs = 2064.0 + 12.0 + 30 * 1000.0 / 425.0;
 constexpr uint64_t kMemoryCycles = 128;
 constexpr uint64_t kBoundCycles = 14 + 24 + (24 + 32 + 32) + 23 + kMemoryCycles;
+
+// a group of m events: the last arrives m - 1 cycles after the first, and past the fill limit every
+// further 24 misses wait for the decide cycles of 24 fill returns and one more fill round trip
+constexpr uint64_t kFillLimit = 24;
+constexpr uint64_t kRoundCycles = kFillLimit + 14 + 23 + kMemoryCycles;
+constexpr uint64_t group_bound(uint64_t events) {
+  return kBoundCycles + (events - 1) + (events - 1) / kFillLimit * kRoundCycles;
+}
 
 using Line = std::array<uint16_t, kSlots>;
 
@@ -57,7 +65,7 @@ struct Options {
   int latency_max = 150;
   double ar_ready = 1.0, aw_ready = 1.0, w_ready = 1.0;
   double read_error = 0.0, write_error = 0.0;
-  int age = 42;
+  int age = 43;
   std::function<uint16_t(uint64_t, int)> initial;
 };
 
@@ -338,11 +346,23 @@ class Bench {
   double max_latency_ns() const { return max_latency_ * 1000.0 / 425.0; }
   uint64_t max_latency() const { return max_latency_; }
   uint64_t max_written_latency() const { return max_written_latency_; }
+  uint64_t last_written() const { return last_written_; }
   void clear_latency() {
     max_latency_ = 0;
     max_written_latency_ = 0;
   }
   uint64_t frames_done() const { return frames_done_; }
+  uint64_t line_of(const Item& item) const { return word_address(item) >> 4; }
+  uint64_t last_accept() const { return last_accept_; }
+  bool ar_seen(uint64_t line) const { return ar_cycle_.count(line) != 0; }
+  uint64_t ar_cycle(uint64_t line) const { return ar_cycle_.at(line); }
+  uint64_t r_cycle(uint64_t line) const { return r_cycle_.count(line) ? r_cycle_.at(line) : 0; }
+  bool decided_at(uint64_t cycle) const { return decide_cycles_.count(cycle) != 0; }
+  const std::set<uint64_t>& decide_cycles() const { return decide_cycles_; }
+  const std::vector<Line>& landed_writes(uint64_t line) { return landed_writes_[line]; }
+  void run_to(uint64_t cycle) {
+    while (cycle_ < cycle) tick();
+  }
   uint64_t order_violations() const { return order_violations_; }
   std::map<uint64_t, Line>& expected() { return expected_; }
   const std::set<uint64_t>& frame_lines(int epoch) const { return frame_lines_[epoch]; }
@@ -442,6 +462,7 @@ class Bench {
         expected_errors_.push_back({line, read.id, read.resp, true});
       }
       reads_.push_back(read);
+      ar_cycle_[line] = cycle_;
       fills_in_flight_++;
       max_fills_ = std::max<uint64_t>(max_fills_, fills_in_flight_);
     }
@@ -449,6 +470,7 @@ class Bench {
     check(!b_busy_ || top_->b_ready_o, "write response not taken at once");
     if (r_busy_ && top_->r_ready_o) {
       r_busy_ = false;
+      r_cycle_[r_current_.line] = cycle_;
       auto it = reading_.find(r_current_.line);
       if (it != reading_.end()) reading_.erase(it);
       fills_in_flight_--;
@@ -503,6 +525,7 @@ class Bench {
       writes_.pop_front();
       if (write.resp == 0) {
         memory_line(write.line) = write.data;
+        landed_writes_[write.line].push_back(write.data);
         measure_latency(write.line);
       }
       write.due = cycle_ + 1 + rng_() % 8;
@@ -516,6 +539,7 @@ class Bench {
   }
 
   void observe() {
+    if (top_->count_incr_o) decide_cycles_.insert(cycle_ - 1);
     incr_total_ += top_->count_incr_o;
     sat_total_ += top_->count_sat_o;
     lost_total_ += top_->lost_amount_o;
@@ -572,6 +596,7 @@ class Bench {
       if (it == written_arrivals_.end()) continue;
       while (!it->second.empty() && written_[it->first] < data[s] - start[s]) {
         max_written_latency_ = std::max<uint64_t>(max_written_latency_, cycle_ - it->second.front());
+        last_written_ = cycle_;
         it->second.pop_front();
         written_[it->first]++;
       }
@@ -593,6 +618,7 @@ class Bench {
       return;
     }
     if (!item.to_hist) return;
+    last_accept_ = cycle_;
     uint64_t word = word_address(item);
     uint64_t line = word >> 4;
     if (trace_)
@@ -665,6 +691,12 @@ class Bench {
   uint64_t fills_in_flight_ = 0, max_fills_ = 0;
   uint64_t frames_done_ = 0, order_violations_ = 0;
   uint64_t aw_count_ = 0;
+  uint64_t last_accept_ = 0;
+  uint64_t last_written_ = 0;
+  std::map<uint64_t, uint64_t> ar_cycle_;
+  std::map<uint64_t, uint64_t> r_cycle_;
+  std::set<uint64_t> decide_cycles_;
+  std::map<uint64_t, std::vector<Line>> landed_writes_;
   int frames_pending_ = 0, releases_pending_ = 0;
 };
 
@@ -731,7 +763,7 @@ void test_hits(uint32_t seed) {
 void test_rate(uint32_t seed, bool backpressure) {
   Options opt;
   opt.seed = seed;
-  opt.age = 42;
+  opt.age = 43;
   if (backpressure) {
     opt.ar_ready = 0.7;
     opt.aw_ready = 0.7;
@@ -968,14 +1000,14 @@ void test_arithmetic(uint32_t seed) {
 void test_age(uint32_t seed) {
   Options opt;
   opt.seed = seed;
-  opt.age = 42;
+  opt.age = 43;
   Bench bench("age", opt);
   std::mt19937 rng(seed);
   for (int i = 0; i < 200; i++) {
     bench.offer(bench.increment(0, rng() % 64, 0, rng() % 32));
     bench.run(rng() % 40);
   }
-  bench.run(42 + 3 * 150 + 50);
+  bench.run(43 + 3 * 150 + 50);
   bench.check_memory(true);
   char note[80];
   std::snprintf(note, sizeof note, "latency %.0f ns at most", bench.max_latency_ns());
@@ -987,7 +1019,7 @@ void test_age(uint32_t seed) {
 void test_clean_victims(uint32_t seed) {
   Options opt;
   opt.seed = seed;
-  opt.age = 42;
+  opt.age = 43;
   Bench bench("clean_victims", opt);
   for (int i = 0; i < kLines; i++) bench.offer(bench.increment(0, i, 0, 0));
   bench.run_until_idle(20000);
@@ -1008,6 +1040,89 @@ void test_clean_victims(uint32_t seed) {
   report("clean_victims", bench);
 }
 
+// model counterexample: increments decided just before and just after the fill return that writes
+// their line back. The one before must ride on the merged write and the one after on the next
+// write, so a counter that starts at 100 lands as 102 and then 103.
+void test_merge_write(uint32_t seed) {
+  Options opt;
+  opt.seed = seed;
+  opt.age = 43;
+  opt.latency_min = kMemoryCycles;
+  opt.latency_max = kMemoryCycles;
+  opt.initial = [](uint64_t, int) -> uint16_t { return 100; };
+  Bench bench("merge_write", opt);
+
+  // cycles from the input handshake to the decide stage, with the pipeline empty
+  bench.offer(bench.increment(5, 0, 0, 0));
+  bench.run_until_idle(20000);
+  bench.run(4 * kMemoryCycles);
+  const uint64_t depth = *bench.decide_cycles().rbegin() - bench.last_accept();
+
+  int round = 0;
+  for (int before = -3; before <= -1; before++) {
+    for (int after = 1; after <= 3; after++, round++) {
+      Item item = bench.increment(6, round, 0, 7);
+      uint64_t line = bench.line_of(item);
+      bench.offer(item);
+      while (!bench.ar_seen(line)) bench.tick();
+
+      // the fill returns after exactly the memory latency and is decided a cycle later
+      uint64_t fill_return = bench.ar_cycle(line) + kMemoryCycles + 1;
+      bench.run_to(fill_return + before - depth);
+      bench.offer(item);
+      bench.run_to(fill_return + after - depth);
+      bench.offer(item);
+      bench.run_until_idle(20000);
+      bench.run(4 * kMemoryCycles);
+
+      bench.check(bench.r_cycle(line) + 1 == fill_return, "fill did not return on time");
+      bench.check(bench.decided_at(fill_return + before) && bench.decided_at(fill_return + after),
+                  "increments missed their decide cycles");
+      const std::vector<Line>& writes = bench.landed_writes(line);
+      bench.check(writes.size() == 2 && writes[0][7] == 102 && writes[1][7] == 103,
+                  "merged write and the write after it do not carry 102 and 103");
+    }
+  }
+
+  bench.token(true);
+  bench.run_until_idle(20000);
+  bench.check_memory(true);
+  report("merge_write", bench);
+}
+
+// a take-all group of n singles sends n(n-1)/2 events on consecutive cycles, each on its own line,
+// so past the fill limit the misses wait for fill returns; the time from the first event to the
+// write beat of the last count is measured against the bound for a group
+void test_latency_group(uint32_t seed) {
+  Options opt;
+  opt.seed = seed;
+  opt.age = 43;
+  opt.latency_min = kMemoryCycles;
+  opt.latency_max = kMemoryCycles;
+  Bench bench("latency_group", opt);
+  std::string note;
+  for (int size : {8, 16}) {
+    int events = size * (size - 1) / 2;
+    bench.run_until_idle(20000);
+    bench.run(2 * kMemoryCycles);
+    uint64_t first = bench.cycle();
+    for (int i = 0; i < events; i++) bench.offer(bench.increment(40 + size, i, 0, 0));
+    bench.run_until_idle(20000);
+    bench.run(4 * kMemoryCycles);
+    uint64_t cycles = bench.last_written() - first;
+    bench.check(cycles <= group_bound(events), "group count latency above its bound");
+    char text[120];
+    std::snprintf(text, sizeof text, "%sgroup of %d: %d misses, %llu cycles (bound %llu)",
+                  note.empty() ? "" : ", ", size, events, static_cast<unsigned long long>(cycles),
+                  static_cast<unsigned long long>(group_bound(events)));
+    note += text;
+  }
+  bench.token(true);
+  bench.run_until_idle(20000);
+  bench.check_memory(true);
+  report("latency_group", bench, note);
+}
+
 // worst cases of the count latency against a memory that answers after exactly 300 ns: a burst of
 // 24 misses that reaches the fill limit, a hit on a line whose write has just left, and a burst
 // queued behind the fill returns of another, checked against the derived bound or, with the
@@ -1016,7 +1131,7 @@ void test_latency(uint32_t seed, bool target) {
   const char* name = target ? "latency_target" : "latency_bound";
   Options opt;
   opt.seed = seed;
-  opt.age = 42;
+  opt.age = 43;
   opt.latency_min = kMemoryCycles;
   opt.latency_max = kMemoryCycles;
   Bench bench(name, opt);
@@ -1159,7 +1274,9 @@ int main(int argc, char** argv) {
   if (wanted("arithmetic")) test_arithmetic(seed);
   if (wanted("age")) test_age(seed);
   if (wanted("clean_victims")) test_clean_victims(seed);
+  if (wanted("merge_write")) test_merge_write(seed);
   if (wanted("latency_bound")) test_latency(seed, false);
+  if (wanted("latency_group")) test_latency_group(seed);
   // the derived bound is above the target, so the target check runs only by name, as its own
   // regression entry
   if (only == "latency_target") test_latency(seed, true);

@@ -276,17 +276,20 @@ Count latency
 A count is in memory when the write beat that carries it is accepted, which is
 also the point the testbenches measure. Its write response follows one memory
 latency later. The bound below runs from the later single of a pair entering
-its link to that beat. It assumes the default 4 ns window, the default age of
-42 cycles (100 ns) and a memory that answers every request after 300 ns (128
-cycles of 2.353 ns).
+its link to that beat. It assumes the default 4 ns window, the reset value of
+``HIST_AGE`` (43 cycles, 101 ns) and a memory that answers every request after
+300 ns (128 cycles of 2.353 ns).
 
 The increment's own fill sets the bound. A miss sends its fill right after its
 decide cycle, a hit on a filling line waits for the same fill, and the line is
 written back in the decide cycle of the fill return. A hit on a resident line
 is written back once it is due, or, when a write of the line is still
 outstanding, once that response returns, which is at most one memory latency
-after a write that left before the increment was decided. The age of 100 ns
+after a write that left before the increment was decided. The age of 101 ns
 therefore lies under the fill term and does not add to it.
+
+The bound for an isolated event, the only event of its group, is the sum of
+the terms below.
 
 =============================== ============ =================================
 Term                            Bound        Basis
@@ -294,8 +297,10 @@ Term                            Bound        Basis
 merge wait                      2,064 ns     S + 64 ns, the skew bound and the
                                              heartbeat interval
 group close                     12 ns        W + 8 ns
-pipeline to the histogrammer    40 ns        ingress through ``fc_lor``, an
-                                             estimate not measured here
+merge to the histogrammer       30 cycles    merge bound lag (6), calibration
+                                             to the reorder buffer (8), sorter
+                                             stages (9), ``fc_lor`` to its
+                                             queue head (7)
 input queue and address stages  24 cycles    16 entries and 8 stages ahead,
                                              one decide cycle each
 decide cycles of other work     88 cycles    one per fill in flight (24), per
@@ -306,18 +311,55 @@ fixed path                      14 cycles    11 cycles from the input
 AXI multiplexer                 4 cycles     AR 1, R 1, AW 2
 read channel order              23 cycles    other fill returns ready first
 memory latency                  128 cycles   one fill round trip
-total                           2,777 ns     2,116 ns and 281 cycles
+total                           2,808 ns     2,076 ns and 311 cycles
 =============================== ============ =================================
+
+The merge releases a single once its bound, which lags the leaves by
+log2(NumLinks) + 1 cycles, has passed it. The 9 cycles of the sorter are its
+register stages from the closing single to its output buffer: the closed-group
+queue, two in the history stage, the engine queue, the engine, two in the FOV
+check, the event queue and the output buffer.
 
 Fill returns, write responses and write-backs all come before an increment in
 the decide stage. The wait of an increment is shorter than the memory latency,
 so only the operations outstanding when it arrives can take its cycles, and
 each of them takes one.
 
-The bound is 277 ns above the 2.5 us target. The path of an increment that
-meets no queue sums to 2,460 ns, which leaves 17 cycles for the three queueing
-terms. The memory model of the top-level testbench adds up to 24 cycles of
-jitter to each response, which uses up that margin.
+Multiples add two terms. A take-all group of n singles gives m = n(n - 1)/2
+events, which the sorter sends one per cycle, so the last of them leaves m - 1
+cycles after the first. Delayed events of the group share the sorter's output
+and count towards m in the same way. A take-all group of more than 16 singles
+sends no events, so n is at most 16. The events of a group normally fall on
+different lines, so each of them misses. Past 24 misses the fill limit holds
+the rest back, and each further 24 misses wait until the fill returns ahead of
+them have been decided. That adds up to 24 decide cycles and one more fill
+round trip (fixed path, AXI multiplexer, read channel order and memory
+latency), 193 cycles for each further 24 misses. The histogrammer's part of
+the bound for the last event of a group is therefore 281 + (m - 1) + 193k
+cycles, where k = floor((m - 1) / 24).
+
+======= ====== ================= ========== ===========
+Singles Events Histogrammer      Measured   Total bound
+               part of the bound
+======= ====== ================= ========== ===========
+2       1      281 cycles        209 cycles 2,808 ns
+8       28     501 cycles        304 cycles 3,325 ns
+16      120    1,172 cycles      804 cycles 4,904 ns
+======= ====== ================= ========== ===========
+
+For a pair the measured column is the worst case of the unit test
+``latency_bound``. For a group it is the time from the first event entering
+the histogrammer to the write beat of the last count in ``latency_group``,
+which starts with no other work in the cache. Both have the 4 cycles of the
+AXI multiplexer added.
+
+The count latency target of the specification is missed. The target is the
+skew bound plus 500 ns (2.5 us), and the bound for an isolated event is 308 ns
+above it. The path of an increment that meets no queue sums to 2,490 ns, which
+leaves 4 cycles for the three queueing terms. The memory model of the
+top-level testbench adds up to 24 cycles of jitter to each response, which
+uses up that margin. A group of 8 is bounded at 3,325 ns and a group of 16 at
+4,904 ns.
 
 The bound holds while every miss takes an invalid or clean line. A miss that
 has to take a dirty line, or a line still waiting for its write response,
@@ -351,49 +393,57 @@ undefined. A finished run rests in a state that toggles a flag, so that any
 other state without progress is reported as a deadlock.
 
 ======================== =========================== ============================
-Model                    Contents                    States (each run is under a
-                                                     minute)
+Model                    Contents                    States and run time (two
+                                                     threads)
 ======================== =========================== ============================
-``hist_messages.m``      cache against memory:       4.0 million
+``hist_messages.m``      cache against memory:       5.7 million, 60 s
                          fills, reordered read
                          data, writes and in-order
                          responses, error
-                         responses, eviction, age
+                         responses, eviction of any
+                         qualifying line, age
                          write-back, the
                          pending-write list and two
                          frame tokens
-``hist_pipeline.m``      the compare, decide and     3.4 million, both start
-                         execute stages cycle by     states
+``hist_pipeline.m``      the compare, decide and     3.8 million, 134 s, both
+                         execute stages cycle by     start states
                          cycle, tags, line states,
                          data array with its
-                         bypass, fill queue,
-                         pending-write list, frame
-                         and drain bits, unwritten
-                         counts, one error, two
-                         tokens
+                         bypass, write-back in the
+                         fill return cycle with
+                         the merged data, the
+                         write-back and victims
+                         chosen a cycle ahead with
+                         the clean-first order and
+                         the round-robin pointer,
+                         fill queue, pending-write
+                         list, frame and drain
+                         bits, unwritten counts,
+                         one error, two tokens
 ======================== =========================== ============================
 
-Both models check that valid lines have distinct tags, that no fill of an
-address is sent while a write of it is outstanding, that a response always
-finds the state that expects it, that at frame done the closed frame's
-addresses are neither cached nor being written and hold every counted
-increment, that memory holds exactly the increments taken less those counted
-lost whenever the system is quiet, and that nothing deadlocks. The pipeline
-model also checks that at most one line hits, that the fill count matches the
-filling lines and that saturations are counted exactly. Software is modelled
-as clearing a closed frame's buffer before it is used again, so stale data
-would show as a wrong count.
+Both models check that valid lines have distinct tags, that at most one write
+of an address is in flight, that no fill of an address is sent while a write
+of it is outstanding, that a response always finds the state that expects it,
+that at frame done the closed frame's addresses are neither cached nor being
+written and hold every counted increment, that memory holds exactly the
+increments taken less those counted lost whenever the system is quiet, and
+that nothing deadlocks. The pipeline model also checks that at most one line
+hits, that the fill count matches the filling lines, that only resident lines
+wait for a write response and that saturations are counted exactly. Software
+is modelled as clearing a closed frame's buffer before it is used again, so
+stale data would show as a wrong count.
 
 The models leave out the bin address stages (pure delay), the sixteen slots of
-a line (they never interact), the age counter (one start state makes a dirty line due at
-once, the other lets only drains and evictions write), the round-robin victim
-pointer and the preference for clean victims (the models take the lowest
-qualifying line), the write-back in the cycle of a fill return (the models
-write the line back in a later step), AXI ready back-pressure
-(the queues are modelled instead), the 24-fill limit at full size (one fill
-at a time in the pipeline model), the adder pipeline that reports merged
-saturations, and reset. The message
-model joins AW and W into one message, since both come from one queue entry.
+a line (they never interact), the age counter (one start state makes a dirty
+line due at once, the other lets only drains and evictions write), AXI ready
+back-pressure (the queues are modelled instead), the 24-fill limit at full
+size (one fill at a time in the pipeline model), the adder pipeline that
+reports merged saturations, and reset. The message model takes any qualifying
+line as a victim, which covers the order of the design, and lets a line be
+written back at any time after its fill, which covers the write-back in the
+fill return cycle. It joins AW and W into one message, since both come from
+one queue entry.
 
 Findings
 ~~~~~~~~
@@ -407,6 +457,18 @@ With two tokens, the pipeline model's source must follow the rule of the
 register block that a switch is armed only after the last one was released.
 The design still holds a token in the decide stage while a drain is in
 progress, so an early token cannot mix two drains.
+
+The pipeline model follows the write-back in the fill return cycle with its
+data formed in the execute stage. It found no fault in it. Both same-cycle
+hazards are reached: an increment in the execute stage while its line's fill
+return is decided, which reaches the merged data through the bypass and is
+carried by the merged write, and a hit in the next cycle on the line that has
+just become write busy, which counts towards the next write of the line. An
+earlier version of the model counted a write in the execute stage twice
+against the write-queue room, so it never decided write-backs in two
+consecutive cycles, and it invalidated drained lines, raised frame done and
+sent fills from the state after the decide stage. The model now does all of
+these as the design does.
 
 Every other guard of the design was checked by removing it from a model and
 seeing the counterexample that follows. Each counterexample is a directed
@@ -423,7 +485,12 @@ hit bit replaced for the    an increment right behind an           ``victim_bypa
 line just allocated         allocation of its own address takes a
                             second line
 last-write bypass of the    an increment read through the array    ``hits``,
-data array                  loses its predecessor's update         ``in_flight``
+data array                  loses its predecessor's update         ``in_flight``,
+                                                                   ``merge_write``
+merged data as the write    the write of a fill return lacks the   ``merge_write``
+data of a fill return       fill value
+unwritten count cleared by  a failed write loses more increments   ``merge_write``
+the fill return write-back  than were taken
 fill waits on the           a fill overtakes the write of its      ``fill_after_write``
 pending-write list          address
 dirty lines with an         two writes of one address in flight,   ``errors``,
@@ -523,12 +590,17 @@ Test                 Checks
                      from the first cycle after
 ``clean_victims``    misses take clean lines while dirty lines wait for their
                      age, so no eviction write is issued
+``merge_write``      increments decided one cycle before and one cycle after
+                     the fill return that writes their line back, the first
+                     carried by the merged write and the second by the next
 ``latency_bound``    the count latency against the bound of 277 cycles, with
                      the memory answering after exactly 128 cycles: a burst of
                      24 misses, a hit on a line whose write has just left, and
                      a burst queued behind the fill returns of another
-``latency_target``   the same cases with the upstream part of 2,116 ns added,
-                     against 2.5 us
+``latency_group``    take-all groups of 8 and 16 singles (28 and 120 misses on
+                     consecutive cycles) against the bound for a group
+``latency_target``   the same cases as ``latency_bound`` with the upstream
+                     part of 2,147 ns added, against 2.5 us
 ==================== ==========================================================
 
 ``latency_target`` fails, because the derived bound is above the target. It
@@ -562,15 +634,18 @@ Measurement                           Result (three seeds)
 hits                                  4,000 in 4,000 cycles, no stall
 random misses at 40 M/s, 300 ns       no stall cycle, up to 24 fills in flight
 as above, with random AXI ready       no stall cycle, up to 24 fills in flight
-increment taken to count in memory    at most 972 ns at 40 M/s and 734 ns at a
-                                      low rate, with an age of 42 cycles
-increment taken to write beat,        143 cycles (burst), 150 cycles (write
+increment taken to count in memory    at most 824 ns at 40 M/s and 732 ns at a
+                                      low rate, with an age of 43 cycles
+increment taken to write beat,        143 cycles (burst), 151 cycles (write
 ``latency_bound`` cases               outstanding), 205 cycles (queue behind
                                       fill returns), against 277
+first event to last write beat,       300 cycles (group of 8, bound 493) and
+``latency_group``                     800 cycles (group of 16, bound 1,152)
 ===================================== =========================================
 
 The fill limit of 24 is reached at the peaks of the random arrivals, and the
 16-entry input queue absorbs them. The first latency is measured to the moment
 the memory model applies the write, and it includes one fill and one write
 round trip. With the upstream part added, the worst ``latency_bound`` case is
-2,598 ns.
+2,629 ns. The bounds of ``latency_group`` leave out the 4 cycles of the AXI
+multiplexer, which the unit testbench does not have.

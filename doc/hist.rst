@@ -396,7 +396,7 @@ other state without progress is reported as a deadlock.
 Model                    Contents                    States and run time (two
                                                      threads)
 ======================== =========================== ============================
-``hist_messages.m``      cache against memory:       5.7 million, 60 s
+``hist_messages.m``      cache against memory:       5.7 million, 56 to 60 s
                          fills, reordered read
                          data, writes and in-order
                          responses, error
@@ -405,8 +405,8 @@ Model                    Contents                    States and run time (two
                          write-back, the
                          pending-write list and two
                          frame tokens
-``hist_pipeline.m``      the compare, decide and     3.8 million, 134 s, both
-                         execute stages cycle by     start states
+``hist_pipeline.m``      the compare, decide and     3.8 million, 134 to 200 s,
+                         execute stages cycle by     both start states
                          cycle, tags, line states,
                          data array with its
                          bypass, write-back in the

@@ -2,6 +2,8 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who had only the requirements and the plan.
+Rows from R24 on come from a review of the design against the requirements and from the review of
+the changed plan that followed it, made in the same way.
 Each row is a fault they showed with a worked case, the fix taken into the design, and the test or
 run that covers it. Tests are named as in ``dv/tests/cases/regression.list`` or by their unit
 testbench. Where a covering test does not yet pass, or a fix is not yet built, the README's
@@ -174,9 +176,9 @@ known-issues list says so.
        table bank.
      - major
      - Scans end with heartbeats passing the last single by S plus 1 us before links are disabled.
-       Active settings are written only with no single in flight, and a table access that meets a
-       pipeline read is lost, which an assertion reports. No hardware drain was added.
-     - every top-level test ends this way; the collision assertion in the calibration stage
+       Active settings are written only with no single in flight. No hardware drain was added.
+       Table accesses to the active bank are no longer lost (R28).
+     - every top-level test ends this way
    * - R21
      - The histogram latency budget left out the read-after-write wait. A line chosen as a victim
        before its write-back's B response returns makes the next miss to it wait up to 300 ns for B
@@ -189,9 +191,9 @@ known-issues list says so.
      - A corrupted single with a large forward step (bit 35 of its time flipped) passes the
        out-of-order check and moves M by 0.54 s, so every other link's singles become late.
      - major
-     - A single more than 2^13 LSB after the previous beat is dropped as out of order, because the
-       heartbeat contract keeps consecutive beats within 64 ns. A corrupted heartbeat is still
-       accepted, which the known-issues list records.
+     - A single far ahead of the previous beat is dropped as a forward jump, because the heartbeat
+       contract keeps consecutive beats within 64 ns. Heartbeats get the same rule (R25), and the
+       limit is 2^14 LSB (R39).
      - ``out_of_order``, ``errors_link_jump``
    * - R23
      - Several register rules were open: a set and a clear of one interrupt in one cycle, the ring
@@ -201,3 +203,167 @@ known-issues list says so.
      - Set wins and a level source sets again, ring sizes are 64 bytes to 2^30, the table index wraps
        in 15 bits, the number is captured at arming, and consecutive frames use different buffers.
      - ``csr_access``, ``irq_regs``
+   * - R24
+     - A late drop depended on FIFO occupancy, because a link's floor moved only while the link
+       stored nothing, so one port history could keep or drop the same single and the skew bound
+       could not be stated at the ports.
+     - major
+     - M is defined per port cycle, every running link that is not backlogged raises its floor to
+       M(c - Lag) - S in every cycle, and the offered watermark is a register of its own. A single
+       within S of the latest delivered time is never late, with the two stated exceptions.
+     - ``skew_bound``, ``rate_340`` and ``switch_340`` at the full 2 us skew, link bench
+       (``dv/unit/merge``)
+   * - R25
+     - A corrupted heartbeat far ahead of its link moved P and M, and every other link's good
+       singles were then dropped as late.
+     - critical
+     - Heartbeats get the forward-jump rule of singles. The 16th forward jump clears the reference
+       and the next heartbeat that is not before P, and less than 2^40 ahead, sets P.
+     - ``heartbeat_ahead``, ``heartbeat_jump``, ``heartbeat_jump_far``, link bench
+   * - R26
+     - The end of a backlog (FIFO empty and ``tvalid`` low) could not be seen at the ports, so a
+       model expected late drops that the block did not make.
+     - major
+     - The backlog is defined from ``tvalid``, ``tready`` and delivered times only (R36), and stall
+       cycles are counted over running links in the same port cycle.
+     - ``overload``, link bench
+   * - R27
+     - A link enabled again soon after it was disabled joined at a time that depended on how long
+       its FIFO took to drain.
+     - minor
+     - The link runs from the later of w + 65 and d + 194, which covers the discard of a full FIFO.
+     - ``link_enable``, link bench
+   * - R28
+     - An APB table write to the active bank during traffic met a calibration read of the single-
+       port bank and was lost without a trace.
+     - critical
+     - Table accesses are announced a cycle ahead. A read takes one cycle from the singles stream,
+       and a write waits in a one-entry register with bypass until the bank has a free cycle.
+       Nothing is lost and no APB wait state is added to a write.
+     - ``table_active``, ``table_hot_entry``, assertion ``table_access_kept``
+   * - R29
+     - A switch cancel arriving in the cycle in which the switch fires could both cancel and fire
+       it.
+     - major
+     - The calibration stage decides the cancel against the firing in one cycle, the firing wins,
+       and the APB write waits a fixed two cycles for the answer.
+     - ``switch_cancel``, ``switch_cancel_race``
+   * - R30
+     - A table-swap switch could exchange the banks under a table access while the switch was busy.
+     - major
+     - Data-register accesses to either bank are refused while a switch is busy.
+     - ``csr_access``
+   * - R31
+     - Delayed history loss near the ring limit depended on the sorter's backlog, so counter 12
+       could not be predicted.
+     - major
+     - A window is lost exactly when its start lies more than 448 singles before the last member of
+       its prompt group.
+     - coincidence unit ``history_edge``, ``errors_pipeline``
+   * - R32
+     - Under a long output stall the history writer could overwrite entries of a window whose group
+       was still waiting.
+     - major
+     - The sorter holds its input while the oldest waiting group's last member is 48 or more entries
+       behind the writer, which bounds the distance at 56.
+     - coincidence unit ``history_stall``, assertion ``backlog_work``
+   * - R33
+     - A histogram line that was due when its fill returned waited for the write-back choice, 211
+       cycles for the last of a burst of 24 misses.
+     - major
+     - The line is written back in the decide cycle of its fill return.
+     - histogram unit ``latency_bound`` and ``merge_write``, ``make model``
+   * - R34
+     - A miss evicted a dirty line while clean lines were free, so a later miss to that address
+       waited for the write response before its fill.
+     - major
+     - Misses take clean lines first.
+     - histogram unit ``clean_victims``
+   * - R35
+     - The histogram count latency has no bound within the 2.5 us target. The merge wait (S + 64 ns)
+       and one memory latency leave about 84 ns for the rest of the path, and a burst behind 24 fill
+       returns takes more.
+     - major
+     - None inside the histogrammer. The bound is derived in the histogrammer page and the miss is
+       listed as a known issue.
+     - ``hist_worst_latency`` (fails), histogram unit ``latency_target`` (fails)
+   * - R36
+     - A one-cycle ``tvalid`` bubble after a long back-pressure ended a backlog and dropped about 30
+       queued singles within the bound as late, and a module whose ``tvalid`` never fell stayed
+       backlogged for good.
+     - major
+     - A backlog ends when the link delivers a time not before M(c - Lag) - S, or after 16 cycles of
+       low ``tvalid``. Modules keep ``tvalid`` high while they hold back-pressured beats.
+     - link bench ``--hold-bubble`` and ``--filler``
+   * - R37
+     - After a real module time jump of 2^41 + 2^35 LSB, singles still stored were restored with
+       upper time bits 2^41 too high.
+     - major
+     - After the 16th forward jump a heartbeat sets P only if it is less than 2^40 ahead. A larger
+       jump recovers through the lag rule once the FIFO has drained.
+     - link bench ``--stored-jump``
+   * - R38
+     - A link silent for more than 2^47 LSB kept a P that read as ahead of M and dropped every
+       heartbeat for up to 36 more minutes.
+     - minor
+     - The lag is checked in every running cycle, and a P more than 2^36 behind M becomes invalid.
+     - link bench ``--silent-wrap``
+   * - R39
+     - With a forward-jump limit of exactly two heartbeat intervals, one lost heartbeat made the
+       next 16 good ones forward jumps.
+     - minor
+     - The limit is 2^14 LSB, so one lost beat at the 64 ns contract limit is tolerated.
+     - link bench ``--heartbeat-gap``, ``errors_link_jump``
+   * - R40
+     - The interface page said that lowering ``SKEW`` waits for M and that ``LINK_ENABLE`` acts in
+       the next cycle, against its own rules.
+     - minor
+     - Both sentences were corrected.
+     - none, text only
+   * - R41
+     - Back-to-back active-bank table writes at 340 Mcps ask the calibration port for 1.05 cycles a
+       cycle, so a full rewrite of the active table during a scan delays the singles by about 15 us.
+     - major
+     - No design change. The interface page gives software a rate of one active-bank entry per 10
+       cycles, and faster writes are still never lost.
+     - ``table_active`` (runs of 32 back-to-back writes at 340 Mcps)
+   * - R42
+     - The rule for which singles see a table write did not say that it holds only for the bank a
+       single reads, or where a write held across a table swap lands.
+     - minor
+     - The rule names the bank, and a held write keeps its physical bank.
+     - ``table_hot_entry``
+   * - R43
+     - With the exact loss limit of 448, a delayed window at D = 1 us is lost in 12.6 percent of
+       cases at 425 M singles/s into the sorter and 3e-4 at 380 M/s, against the ring budget of 1 us
+       at 425 M/s.
+     - major
+     - None yet. At the rated load (about 204 M/s reach the sorter) no window is lost. A ring of
+       1,024 entries would restore the budget. The known-issues list carries it.
+     - none at 425 M/s; coincidence unit ``history_edge`` checks the rule
+   * - R44
+     - The count-latency bound left out multiples and the fill limit. A take-all group of 16 singles
+       gives 120 misses, and its last count is written about 800 cycles after its first event.
+     - major
+     - The bound has a group term, stated in the histogrammer page.
+     - histogram unit ``latency_group``
+   * - R45
+     - The new write-back in the fill-return cycle was not in the Murphi pipeline model, so its
+       same-cycle hazards were unchecked.
+     - major
+     - The pipeline model writes back in the fill-return cycle and checks one write per address in
+       flight. No fault was found.
+     - ``make model``, histogram unit ``merge_write``
+   * - R46
+     - The histogrammer page gave a default age of 42 cycles against a reset value of 43, and a
+       pipeline term below the unit pages' own latencies.
+     - minor
+     - Both corrected (43 cycles, 30 cycles of pipeline).
+     - histogram unit ``latency_bound``
+   * - R47
+     - A switch time more than 2^47 LSB in the past reads as the future, so the switch waits instead
+       of firing late.
+     - minor
+     - The interface page states that T lies within 2^47 LSB of module time, and such a switch can
+       be cancelled.
+     - none for the range; ``switch_cancel`` for the cancel

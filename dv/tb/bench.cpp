@@ -14,7 +14,7 @@ uint64_t lsb_to_cycles(int64_t lsb) {
 }
 
 Bench::Bench(uint64_t seed, int link_count)
-    : h(32, seed), apb(h), reader(h, apb), generator(seed), links(link_count) {
+    : h(kMaxLinks, seed), apb(h), reader(h, apb), generator(seed), links(link_count) {
   h.on_beat = [this](const AcceptedBeat& beat) {
     if (!model) return;
     beat_cycles.push_back(beat.cycle);
@@ -24,7 +24,7 @@ Bench::Bench(uint64_t seed, int link_count)
 
 void Bench::new_model() {
   fc::Global global;
-  global.num_links = 32;
+  global.num_links = kMaxLinks;
   global.link_enable = 0;
   global.skew = skew_register;
   model = std::make_unique<fc::Model>(global);
@@ -51,7 +51,7 @@ void Bench::start(unsigned reset_cycles) {
   h.reset(reset_cycles);
   if (apb.read(regs::kId) != regs::kIdValue) fail("ID register");
   uint32_t build = apb.read(regs::kBuild);
-  if ((build & 0xFF) != 32) fail("BUILD register does not show the 32 links these tests are written for");
+  if ((build & 0xFF) != kMaxLinks) fail("BUILD register does not show the links this testbench drives");
   build_register = build;
   model->set_build(build);
   if (apb.read(regs::kLinkEnable) != 0) fail("links enabled after reset");
@@ -199,8 +199,8 @@ void Bench::drain() {
 std::vector<uint32_t> Bench::snapshot_counters() {
   apb.write(regs::kSnapshot, 1);
   last_global = apb.snapshot_counters();
-  last_link_singles = apb.snapshot_links(regs::kLinkSingles, 32);
-  last_link_loss = apb.snapshot_links(regs::kLinkLoss, 32);
+  last_link_singles = apb.snapshot_links(regs::kLinkSingles, kMaxLinks);
+  last_link_loss = apb.snapshot_links(regs::kLinkLoss, kMaxLinks);
   return last_global;
 }
 

@@ -14,7 +14,11 @@
 class Vfc_cdu;
 class VerilatedContext;
 
-constexpr int kMaxLinks = 32;
+// a reduced build, such as the laid-out netlist, is driven with -DFC_TB_LINKS=n
+#ifndef FC_TB_LINKS
+#define FC_TB_LINKS 32
+#endif
+constexpr int kMaxLinks = FC_TB_LINKS;
 constexpr uint64_t kTimeMask = (uint64_t{1} << 48) - 1;
 constexpr int64_t kLsbPerNs = 64;
 constexpr int64_t kSkewBound = 128000;

@@ -17,7 +17,7 @@ PARAMS_minimal := HistEn=0 DelayedEn=0
 # reports as a synchronous use of an asynchronous reset
 VERILATOR_WAIVERS := -Wno-SYNCASYNCNET
 
-.PHONY: all lint test elab ci model formal coverage mutants mutants-draw synth clean
+.PHONY: all lint test elab ci model formal coverage mutants mutants-draw synth pnr gls clean
 
 all: lint test elab
 
@@ -60,6 +60,12 @@ mutants-draw:
 
 synth:
 	scripts/synth.sh $(BUILD)/synth
+
+pnr:
+	scripts/pnr.sh $(BUILD)/pnr
+
+gls:
+	scripts/gls.sh $(BUILD)/gls $(BUILD)/pnr
 
 clean:
 	rm -rf $(BUILD)

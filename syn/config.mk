@@ -1,14 +1,19 @@
 export PLATFORM = asap7
-export DESIGN_NAME = fc_cdu
 export DESIGN_NICKNAME = fc_cdu
 
 FC_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-FC_LINKS ?= 32
+comma := ,
 
+# a layout run may take one unit as its top, with parameters given as Name=value,Name=value
+FC_TOP ?= fc_cdu
+FC_LINKS ?= 32
+FC_PARAMS ?= NumLinks=$(FC_LINKS)
+
+export DESIGN_NAME = $(FC_TOP)
 export VERILOG_FILES = $(addprefix $(FC_ROOT)/,$(shell grep -v '^+' $(FC_ROOT)/rtl/fc_cdu.f))
 export VERILOG_INCLUDE_DIRS = $(FC_ROOT)/rtl
 export VERILOG_DEFINES = -DFC_ASAP7_MACROS -DSYNTHESIS
-export VERILOG_TOP_PARAMS = NumLinks $(FC_LINKS)
+export VERILOG_TOP_PARAMS = $(subst =, ,$(subst $(comma), ,$(FC_PARAMS)))
 export SDC_FILE = $(FC_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc

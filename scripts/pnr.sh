@@ -1,0 +1,42 @@
+#!/usr/bin/env bash
+# lay out each reduced size or unit with the stock OpenROAD flow, then check and report it
+set -euo pipefail
+out=$(realpath -m "${1:-build/pnr}")
+cores=${NUM_CORES:-4}
+root=$(pwd)
+mkdir -p "$out"
+
+# run name, top module and its parameters; PNR_RUNS picks some of them by name
+runs=(
+  "ingress:fc_ingress:"
+  "merge4:fc_merge:NumLinks=4"
+  "axi_mux:fc_axi_mux:"
+  "listmode:fc_listmode:"
+  "calib4:fc_calib:NumLinks=4"
+  "counters4:fc_csr_counters:NumLinks=4"
+  "lor:fc_lor:"
+  "hist16:fc_hist:MaxFills=12,PendingDepth=16"
+  "coinc_history:fc_coinc_history:"
+  "coinc_former:fc_coinc_former:"
+  "coinc_prompt:fc_coinc_prompt:"
+  "coinc_delayed:fc_coinc_delayed:"
+  "coinc_fov:fc_coinc_fov:"
+  "coinc_hold:fc_coinc_hold:"
+)
+selected=${PNR_RUNS:-$(printf '%s\n' "${runs[@]}" | cut -d: -f1)}
+
+status=0
+for run in "${runs[@]}"; do
+  IFS=: read -r name top params <<<"$run"
+  grep -qx "$name" <<<"$selected" || continue
+  flow=(make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" FC_TOP="$top" FC_PARAMS="$params"
+    WORK_HOME="$out" FLOW_VARIANT="$name" NUM_CORES="$cores")
+
+  echo "pnr $name: $top $params"
+  "${flow[@]}" >"$out/$name.log" 2>&1 || { tail -20 "$out/$name.log"; status=1; continue; }
+  "${flow[@]}" run RUN_SCRIPT="$root/scripts/pnr_timing.tcl" RUN_LOG_NAME_STEM=pnr_timing \
+    PNR_SDC_OUT="$out/${name}_expanded.sdc" >"$out/${name}_timing.log" 2>&1 ||
+    { tail -20 "$out/${name}_timing.log"; status=1; continue; }
+  python3 scripts/pnr_report.py "$out" "$name" || status=1
+done
+exit $status

@@ -65,7 +65,7 @@ pnr:
 	scripts/pnr.sh $(BUILD)/pnr
 
 gls:
-	scripts/gls.sh $(BUILD)/gls $(BUILD)/pnr
+	scripts/gls.sh $(BUILD)/gls
 
 clean:
 	rm -rf $(BUILD)

@@ -1,18 +1,19 @@
 #!/usr/bin/env bash
-# simulate the synthesized netlist of the laid-out size: one top-level test in Verilator, and
-# the reset check from unknown state in Icarus
+# synthesize the whole block at a reduced link count, then simulate its netlist: one top-level
+# test in Verilator, and the reset check from unknown state in Icarus
 set -euo pipefail
 root=$(pwd)
 out=$(realpath -m "${1:-build/gls}")
-pnr=$(realpath -m "${2:-build/pnr}")
-variant=${GLS_VARIANT:-links4}
 links=${GLS_LINKS:-4}
 test=${GLS_TEST:-smoke 1}
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
-netlist=$pnr/results/asap7/fc_cdu/$variant/1_2_yosys.v
+netlist=$out/synth/results/asap7/fc_cdu/links$links/1_2_yosys.v
 mkdir -p "$out"
 
-[ -f "$netlist" ] || { echo "gls: no synthesized netlist at $netlist, run make pnr first"; exit 1; }
+make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" FC_PARAMS="NumLinks=$links" \
+  WORK_HOME="$out/synth" FLOW_VARIANT="links$links" NUM_CORES="${NUM_CORES:-4}" synth \
+  >"$out/synth.log" 2>&1 || { tail -30 "$out/synth.log"; exit 1; }
+[ -f "$netlist" ] || { echo "gls: no synthesized netlist at $netlist"; exit 1; }
 combinational=$(ls "$cells"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_*.v)
 [ -n "$combinational" ] || { echo "gls: no ASAP7 cell models in $cells"; exit 1; }
 
@@ -26,7 +27,7 @@ relative() { realpath --relative-to="$root" "$1"; }
   relative "$netlist"
 } >"$out/netlist.f"
 
-FILELIST="$out/netlist.f" PARAMS="" \
+FILELIST="$out/netlist.f" PARAMS="" PROBES="" \
   EXTRA_VERILATOR_ARGS="-Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -CFLAGS -DFC_TB_LINKS=$links" \
   dv/tb/build.sh "$out/tb" >"$out/tb_build.log" 2>&1 || { tail -30 "$out/tb_build.log"; exit 1; }
 set -- $test

@@ -1,5 +1,5 @@
-// Verilator runs none of the library's UDP tables, so these replace its flip-flops. Set wins
-// over reset, as in the library, and both are asynchronous and active low.
+// the library's flip-flops are UDP tables, which verilator cannot run, so these stand in for
+// them. Set wins over reset, as in the library.
 module DFFASRHQNx1_ASAP7_75t_R (
     output reg QN,
     input      D,
@@ -43,5 +43,15 @@ module DFFHQNx3_ASAP7_75t_R (
 );
 
   always @(posedge CLK) QN <= ~D;
+
+endmodule
+
+module DFFHQx4_ASAP7_75t_R (
+    output reg Q,
+    input      D,
+    input      CLK
+);
+
+  always @(posedge CLK) Q <= D;
 
 endmodule

@@ -9,29 +9,29 @@ module fc_gls_reset_tb;
   localparam int unsigned CheckCycles = 32;
   localparam realtime HalfPeriod = 1.1765ns;
 
-  logic                            clk;
-  logic                            rst_n;
+  logic                        clk;
+  logic                        rst_n;
 
-  logic [   Links-1:0]             link_tvalid;
-  logic [   Links-1:0]             link_tready;
-  logic [   Links-1:0][BeatW-1:0]  link_tdata;
+  logic [Links-1:0]            link_tvalid;
+  logic [Links-1:0]            link_tready;
+  logic [Links-1:0][BeatW-1:0] link_tdata;
 
-  logic                            psel;
-  logic                            penable;
-  logic                            pwrite;
-  logic [        15:0]             paddr;
-  logic [        31:0]             pwdata;
-  logic [         3:0]             pstrb;
-  logic                            pready;
-  logic [        31:0]             prdata;
-  logic                            pslverr;
+  logic                        psel;
+  logic                        penable;
+  logic                        pwrite;
+  logic [     15:0]            paddr;
+  logic [     31:0]            pwdata;
+  logic [      3:0]            pstrb;
+  logic                        pready;
+  logic [     31:0]            prdata;
+  logic                        pslverr;
 
-  logic                            awvalid;
-  logic                            wvalid;
-  logic                            bready;
-  logic                            arvalid;
-  logic                            rready;
-  logic                            irq;
+  logic                        awvalid;
+  logic                        wvalid;
+  logic                        bready;
+  logic                        arvalid;
+  logic                        rready;
+  logic                        irq;
 
   fc_cdu u_dut (
       .clk_i        (clk),
@@ -111,8 +111,9 @@ module fc_gls_reset_tb;
     controls = {^link_tready, pready, pslverr, awvalid, wvalid, bready, arvalid, rready, irq};
     if ($isunknown(controls)) begin
       errors++;
-      $display("FAIL %s: tready %b pready %b pslverr %b awvalid %b wvalid %b bready %b arvalid %b rready %b irq %b",
-               when, link_tready, pready, pslverr, awvalid, wvalid, bready, arvalid, rready, irq);
+      $display("%s: tready %b pready %b pslverr %b awvalid %b wvalid %b bready %b arvalid %b",
+               when, link_tready, pready, pslverr, awvalid, wvalid, bready, arvalid);
+      $display("%s: rready %b irq %b", when, rready, irq);
     end
   endtask
 
@@ -128,11 +129,12 @@ module fc_gls_reset_tb;
       check_controls($sformatf("cycle %0d after reset release", cycle));
     end
 
-    if (errors == 0) begin
-      $display("PASS gls reset: every control output known for %0d cycles after release",
-               CheckCycles);
+    if (errors != 0) begin
+      $fatal(1, "FAIL gls reset: %0d cycles with an unknown control output", errors);
     end
-    $finish(errors != 0);
+    $display("PASS gls reset: every control output known for %0d cycles after release",
+             CheckCycles);
+    $finish;
   end
 
 endmodule

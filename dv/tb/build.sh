@@ -11,8 +11,8 @@ jobs=${JOBS:-$(nproc)}
 sources=$(grep -v -e '^[[:space:]]*$' -e '^[[:space:]]*#' -e '^[[:space:]]*//' "$filelist" |
   sed -e "s|^+incdir+|+incdir+$repo/|" -e "/^[-+]/!s|^|$repo/|")
 
-# testbench probes bound into the top
-probes=$(ls "$repo"/dv/tb/*.sv 2>/dev/null || true)
+# testbench probes bound into the top; a netlist has no such signals, so PROBES="" leaves them out
+probes=${PROBES-$(ls "$repo"/dv/tb/*.sv 2>/dev/null || true)}
 
 # the model self-test has its own main
 model=$(ls "$repo"/dv/model/*.cpp | grep -v selftest)

@@ -68,14 +68,16 @@ if not ports:
 sdc = read(f"{work}/{variant}_expanded.sdc").replace("\\\n", " ")
 constrained = {}
 for line in sdc.splitlines():
-    match = re.match(r"set_(input|output)_delay\s.*?-(min|max)\b.*\[get_ports \{?([^]}]*)\}?\]", line)
+    match = re.match(r"set_(input|output)_delay\s.*?-(min|max)\b.*\[get_ports (?:\{([^}]*)\}|(\S+?))\]",
+                     line)
     if match:
-        direction, bound, names = match.groups()
-        for name in names.split():
+        direction, bound, braced, bare = match.groups()
+        for name in (braced or bare).split():
             constrained.setdefault((direction, name), set()).add(bound)
     elif line.startswith(("set_input_delay", "set_output_delay")):
         sys.exit(f"pnr report: unparsed line in the written constraints: {line[:120]}")
-clocks = set(re.findall(r"create_clock .*\[get_ports \{?([^]}]*)\}?\]", sdc))
+clocks = {braced or bare for braced, bare in
+          re.findall(r"create_clock .*\[get_ports (?:\{([^}]*)\}|(\S+?))\]", sdc)}
 missing = [name for direction, name in ports if name not in clocks
            and constrained.get((direction, name)) != {"min", "max"}]
 if missing:

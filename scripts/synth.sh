@@ -7,7 +7,7 @@ mkdir -p "$out"
 root=$(pwd)
 
 make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" FC_LINKS="$links" \
-  WORK_HOME="$out" FLOW_VARIANT="links$links" NUM_CORES="$(nproc)" synth \
+  WORK_HOME="$out" FLOW_VARIANT="links$links" NUM_CORES="${NUM_CORES:-4}" synth \
   >"$out/synth.log" 2>&1 || { tail -30 "$out/synth.log"; exit 1; }
 
 odb="$out/results/asap7/fc_cdu/links$links/1_synth.odb"

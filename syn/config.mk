@@ -31,5 +31,7 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
 
-export CORE_UTILIZATION = 40
+# a unit that is mostly macros leaves the macro placer no valid tiling at 40%
+FC_MACRO_UNITS = fc_coinc_hold fc_coinc_history fc_hist_exec fc_calib
+export CORE_UTILIZATION = $(if $(filter $(FC_TOP),$(FC_MACRO_UNITS)),20,40)
 export PLACE_DENSITY = 0.50

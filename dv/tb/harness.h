@@ -14,7 +14,7 @@
 class Vfc_cdu;
 class VerilatedContext;
 
-// a reduced build, such as the laid-out netlist, is driven with -DFC_TB_LINKS=n
+// a reduced build, such as the gate-level netlist, is driven with -DFC_TB_LINKS=n
 #ifndef FC_TB_LINKS
 #define FC_TB_LINKS 32
 #endif

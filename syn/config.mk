@@ -1,14 +1,19 @@
 export PLATFORM = asap7
-export DESIGN_NAME = fc_cdu
 export DESIGN_NICKNAME = fc_cdu
 
 FC_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-FC_LINKS ?= 32
+comma := ,
 
+# a layout run may take one unit as its top, with parameters given as Name=value,Name=value
+FC_TOP ?= fc_cdu
+FC_LINKS ?= 32
+FC_PARAMS ?= NumLinks=$(FC_LINKS)
+
+export DESIGN_NAME = $(FC_TOP)
 export VERILOG_FILES = $(addprefix $(FC_ROOT)/,$(shell grep -v '^+' $(FC_ROOT)/rtl/fc_cdu.f))
 export VERILOG_INCLUDE_DIRS = $(FC_ROOT)/rtl
 export VERILOG_DEFINES = -DFC_ASAP7_MACROS -DSYNTHESIS
-export VERILOG_TOP_PARAMS = NumLinks $(FC_LINKS)
+export VERILOG_TOP_PARAMS = $(subst =, ,$(subst $(comma), ,$(FC_PARAMS)))
 export SDC_FILE = $(FC_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
@@ -26,5 +31,7 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
 
-export CORE_UTILIZATION = 40
+# a unit that is mostly macros leaves the macro placer no valid tiling at 40%
+FC_MACRO_UNITS = fc_coinc_hold fc_coinc_history fc_hist_exec fc_calib
+export CORE_UTILIZATION = $(if $(filter $(FC_TOP),$(FC_MACRO_UNITS)),20,40)
 export PLACE_DENSITY = 0.50

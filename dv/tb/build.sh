@@ -22,8 +22,8 @@ export CCACHE_DIR="${CCACHE_DIR:-$repo/build/ccache}"
 export CCACHE_BASEDIR="$repo"
 export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
 
-# testbench probes bound into the top
-probes=$(ls dv/tb/*.sv 2>/dev/null || true)
+# testbench probes bound into the top; a netlist has no such signals, so PROBES="" leaves them out
+probes=${PROBES-$(ls dv/tb/*.sv 2>/dev/null || true)}
 
 # the model self-test has its own main
 model=$(ls dv/model/*.cpp | grep -v selftest)

@@ -11,7 +11,9 @@ namespace {
 
 constexpr int64_t kLow37 = int64_t(1) << 37;
 constexpr int64_t kLag = int64_t(1) << 36;
-constexpr int64_t kForwardLimit = int64_t(1) << 13;
+constexpr int64_t kForwardLimit = int64_t(1) << 14;
+constexpr int64_t kFarLimit = int64_t(1) << 40;
+constexpr unsigned kIdleEnd = 16;
 constexpr int64_t kCalSlack = 256;
 constexpr size_t kHistoryReach = 448;
 constexpr size_t kTakeAllLimit = 16;
@@ -228,6 +230,8 @@ void Model::open_cycle(uint32_t tvalid, uint32_t tready) {
   }
   int64_t lagged = 0;
   bool lagged_valid = cycle_ >= lag_ && m_at(cycle_ - lag_, &lagged);
+  lagged_ = lagged;
+  lagged_valid_ = lagged_valid;
 
   bool accepted = false;
   bool held = false;
@@ -239,13 +243,29 @@ void Model::open_cycle(uint32_t tvalid, uint32_t tready) {
       state.p_valid = false;
       state.forward_jumps = 0;
       state.backlogged = false;
+      state.backlog_ended = false;
       state.floor_valid = lagged_valid;
       state.floor = lagged;
     }
-    if (!state.running) continue;
     bool valid = (tvalid >> link) & 1;
     bool ready = (tready >> link) & 1;
-    state.backlogged = valid && (!ready || state.backlogged);
+    state.idle_cycles = valid ? 0 : std::min(state.idle_cycles + 1, kIdleEnd);
+    if (!state.running) continue;
+
+    // lost reference
+    if (state.p_valid && lagged_valid) {
+      if (state.p < lagged - kLag) {
+        state.p_valid = false;
+        state.reference = false;
+      }
+      if (!timed_ && std::llabs(lagged - state.p - kLag) < kAmbiguousBand)
+        warnings_.reference_loss_ambiguous = true;
+    }
+
+    // backlog
+    bool carried = state.backlogged && !state.backlog_ended;
+    state.backlogged = (valid && !ready) || carried;
+    state.backlog_ended = state.idle_cycles >= kIdleEnd;
     accepted |= valid && ready;
     held |= valid && !ready;
     if (state.backlogged || !lagged_valid) continue;
@@ -279,6 +299,7 @@ bool Model::m_at(uint64_t cycle, int64_t* time) const {
 }
 
 void Model::deliver(LinkState& state, int64_t time) {
+  if (!lagged_valid_ || time >= lagged_ - int64_t(skew_)) state.backlog_ended = true;
   state.p = time;
   state.p_valid = true;
   state.forward_jumps = 0;
@@ -293,7 +314,8 @@ void Model::deliver(LinkState& state, int64_t time) {
 void Model::forward_jump(LinkState& state, int link) {
   ++counters_.global[kCntOutOfOrder];
   ++counters_.link_loss[link];
-  if (++state.forward_jumps >= kForwardJumpLimit) state.reference = false;
+  state.forward_jumps = std::min(state.forward_jumps + 1, kForwardJumpLimit);
+  if (state.forward_jumps == kForwardJumpLimit) state.reference = false;
 }
 
 void Model::set_bank(int select, const Bank& bank) {
@@ -438,15 +460,6 @@ void Model::beat(int link, uint64_t tdata) {
     return;
   }
 
-  // lost reference
-  int64_t lagged = 0;
-  bool lagged_valid = cycle_ >= lag_ && m_at(cycle_ - lag_, &lagged);
-  if (state.reference && state.p_valid && lagged_valid) {
-    if (state.p < lagged - kLag) state.reference = false;
-    if (!timed_ && std::llabs(lagged - state.p - kLag) < kAmbiguousBand)
-      warnings_.reference_loss_ambiguous = true;
-  }
-
   if (kind >= 2) {
     ++counters_.global[kCntFormat];
     ++counters_.link_loss[link];
@@ -463,7 +476,7 @@ void Model::beat(int link, uint64_t tdata) {
         ++counters_.link_loss[link];
         return;
       }
-      if (state.reference && step >= kForwardLimit) {
+      if (step >= (state.reference ? kForwardLimit : kFarLimit)) {
         forward_jump(state, link);
         return;
       }

@@ -324,6 +324,7 @@ class Model {
   unsigned lag() const { return lag_; }
   bool link_running(int link) const { return links_[link].running; }
   bool link_reference(int link) const { return links_[link].reference; }
+  bool link_p_valid(int link) const { return links_[link].p_valid; }
   bool link_backlogged(int link) const { return links_[link].backlogged; }
   bool floor_valid(int link) const { return links_[link].floor_valid; }
   uint64_t floor_time(int link) const { return uint64_t(links_[link].floor) & kTimeMask; }
@@ -351,6 +352,8 @@ class Model {
     bool floor_valid = false;
     int64_t floor = 0;
     bool backlogged = false;
+    bool backlog_ended = false;
+    unsigned idle_cycles = 0;
   };
   struct MSample {
     uint64_t cycle;
@@ -394,6 +397,8 @@ class Model {
   bool skew_pending_ = false;
   uint32_t skew_next_ = 0;
   uint64_t skew_from_ = 0;
+  bool lagged_valid_ = false;
+  int64_t lagged_ = 0;
   bool stall_ = false;
   uint64_t stall_cycles_ = 0;
   bool m_valid_ = false;

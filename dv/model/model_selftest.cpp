@@ -462,45 +462,45 @@ void test_time_extension() {
   EXPECT_EQ(model.counters().link_loss[0], 3);
 }
 
-// a single more than 2^13 - 1 LSB ahead of its link is out of order and leaves P alone
+// a single more than 2^14 - 1 LSB ahead of its link is out of order and leaves P alone
 
 void test_forward_jump() {
   Bank bank = open_bank(kTakeAll);
   {
     Scan scan(bank);
 
-    // d = 8191 passes, d = 8192 from the new P does not
-    scan.model.beat(0, single_beat(kStart + 8191, local_index(0, 0), 511));
+    // d = 16383 passes, d = 16384 from the new P does not
+    scan.model.beat(0, single_beat(kStart + 16383, local_index(0, 0), 511));
     uint64_t m_before = scan.model.m_time();
-    scan.model.beat(0, single_beat(kStart + 8191 + 8192, local_index(0, 1), 511));
+    scan.model.beat(0, single_beat(kStart + 16383 + 16384, local_index(0, 1), 511));
     EXPECT_EQ(scan.model.m_time(), m_before);
-    scan.model.beat(0, single_beat(kStart + 8191 + 1000, local_index(0, 2), 511));
+    scan.model.beat(0, single_beat(kStart + 16383 + 1000, local_index(0, 2), 511));
 
     // a jump just short of 2^36, and one with bit 10 set, which rule 4 decides first
     scan.model.beat(1, single_beat(kStart + (uint64_t(1) << 36) - 1, 0, 511));
     scan.model.beat(2, single_beat(kStart + 20000, 0x400, 511));
 
-    // a heartbeat 2^13 ahead is a forward jump too, and the next single extends from the old P
-    scan.model.beat(3, heartbeat(kStart + 8191));
-    scan.model.beat(3, heartbeat(kStart + 8191 + 8192));
-    EXPECT_EQ(scan.model.m_time(), kStart + 9191);
-    scan.model.beat(3, single_beat(kStart + 8191 + 10, 0, 511));
-    scan.last_time[0] = kStart + 9191;
-    scan.last_time[3] = kStart + 8201;
+    // a heartbeat 2^14 ahead is a forward jump too, and the next single extends from the old P
+    scan.model.beat(3, heartbeat(kStart + 16383));
+    scan.model.beat(3, heartbeat(kStart + 16383 + 16384));
+    EXPECT_EQ(scan.model.m_time(), kStart + 17383);
+    scan.model.beat(3, single_beat(kStart + 16383 + 10, 0, 511));
+    scan.last_time[0] = kStart + 17383;
+    scan.last_time[3] = kStart + 16393;
     scan.end(kStart + 20000 * kNs);
 
     const auto& singles = scan.model.singles();
     EXPECT_EQ(singles.size(), 6u);
     if (singles.size() == 6) {
       EXPECT_TRUE(singles[0].fate == Fate::kKept);
-      EXPECT_EQ(singles[0].raw_time, kStart + 8191);
+      EXPECT_EQ(singles[0].raw_time, kStart + 16383);
       EXPECT_TRUE(singles[1].fate == Fate::kForwardJump);
       EXPECT_TRUE(singles[2].fate == Fate::kKept);
-      EXPECT_EQ(singles[2].raw_time, kStart + 9191);
+      EXPECT_EQ(singles[2].raw_time, kStart + 17383);
       EXPECT_TRUE(singles[3].fate == Fate::kForwardJump);
       EXPECT_TRUE(singles[4].fate == Fate::kForwardJump);
       EXPECT_TRUE(singles[5].fate == Fate::kKept);
-      EXPECT_EQ(singles[5].raw_time, kStart + 8201);
+      EXPECT_EQ(singles[5].raw_time, kStart + 16393);
     }
     EXPECT_EQ(scan.count(kCntOutOfOrder), 4);
     EXPECT_EQ(scan.count(kCntBadCrystal), 0);
@@ -513,8 +513,8 @@ void test_forward_jump() {
     EXPECT_EQ(scan.model.irq_raw() & 0x80u, 0x80u);
   }
 
-  // the 16th forward jump since P was set clears the reference, and the next heartbeat not
-  // before P is taken however far ahead it is
+  // the 16th forward jump since P was set clears the reference. The next heartbeat not before P
+  // is taken if it is less than 2^40 ahead, and one 2^40 ahead stays a forward jump.
   {
     Scan scan(bank);
     uint64_t ahead = kStart + 1000000 * kNs;
@@ -527,6 +527,9 @@ void test_forward_jump() {
     EXPECT_TRUE(!scan.model.link_reference(0));
     scan.model.beat(0, single_beat(ahead + 30, 0, 511));
     scan.model.beat(0, heartbeat(kStart + 50));
+    scan.model.beat(0, heartbeat(kStart + 100 + (uint64_t(1) << 40)));
+    EXPECT_TRUE(!scan.model.link_reference(0));
+    EXPECT_EQ(scan.model.m_time(), kStart + 100);
     scan.model.beat(0, heartbeat(ahead + 40));
     EXPECT_TRUE(scan.model.link_reference(0));
     EXPECT_EQ(scan.model.m_time(), ahead + 40);
@@ -546,25 +549,25 @@ void test_forward_jump() {
       EXPECT_TRUE(singles[18].skew_valid);
       EXPECT_EQ(singles[18].skew, int64_t(ahead + 50 - kStart - 200));
     }
-    EXPECT_EQ(scan.count(kCntOutOfOrder), 15 + 15 + 1 + 1);
+    EXPECT_EQ(scan.count(kCntOutOfOrder), 15 + 15 + 1 + 1 + 1);
     EXPECT_EQ(scan.count(kCntNoReference), 1);
     EXPECT_EQ(scan.count(kCntLate), 1);
   }
 
-  // across the 37-bit wrap: P low is 2^37 - 50, so low 8142 is d = 8192 and low 8141 is 8191
+  // across the 37-bit wrap: P low is 2^37 - 50, so low 16334 is d = 16384 and low 16333 is 16383
   {
     uint64_t start = (uint64_t(3) << 37) - 50;
     Scan scan(bank, start);
-    scan.model.beat(0, single_beat(8142, 0, 511));
-    scan.model.beat(0, single_beat(8141, 0, 511));
-    scan.last_time[0] = (uint64_t(3) << 37) + 8141;
+    scan.model.beat(0, single_beat(16334, 0, 511));
+    scan.model.beat(0, single_beat(16333, 0, 511));
+    scan.last_time[0] = (uint64_t(3) << 37) + 16333;
     scan.end(start + 20000 * kNs);
     const auto& singles = scan.model.singles();
     EXPECT_EQ(singles.size(), 2u);
     if (singles.size() == 2) {
       EXPECT_TRUE(singles[0].fate == Fate::kForwardJump);
       EXPECT_TRUE(singles[1].fate == Fate::kKept);
-      EXPECT_EQ(singles[1].raw_time, (uint64_t(3) << 37) + 8141);
+      EXPECT_EQ(singles[1].raw_time, (uint64_t(3) << 37) + 16333);
     }
     EXPECT_EQ(scan.count(kCntOutOfOrder), 1);
   }
@@ -978,16 +981,22 @@ void test_port_timing() {
   run.tick(0x1, ~0u, {{0, single_beat(edge, 2, 511)}});
   EXPECT_EQ(model.floor_time(0), edge + 1);
 
-  // a backlog holds the floor while M moves on, and ends at the first cycle with tvalid low
+  // a backlog holds the floor while M moves on, through a bubble of one cycle, and ends after
+  // 16 cycles with tvalid low
   run.tick(0x1, 0x2);
   EXPECT_TRUE(model.link_backlogged(0));
-  for (uint64_t k = 41; k <= 60; ++k)
-    run.tick(0x3, ~0u, {{0, single_beat(edge + k, 3, 511)}, {1, heartbeat(t0 + 4096 * k)}});
+  for (uint64_t k = 41; k <= 60; ++k) run.tick(0x3, 0x2, {{1, heartbeat(t0 + 4096 * k)}});
+  run.tick(0x1, ~0u, {{0, single_beat(edge + 2, 3, 511)}});
+  run.tick(0x0);
+  run.tick(0x1, ~0u, {{0, single_beat(edge + 3, 3, 511)}});
+  EXPECT_TRUE(model.link_backlogged(0));
+  EXPECT_EQ(model.floor_time(0), edge + 1);
+  for (int i = 0; i < 16; ++i) run.tick(0x0);
   EXPECT_TRUE(model.link_backlogged(0));
   EXPECT_EQ(model.floor_time(0), edge + 1);
   run.tick(0x0);
   EXPECT_TRUE(!model.link_backlogged(0));
-  EXPECT_EQ(model.floor_time(0), t0 + 4096 * 50 - skew);
+  EXPECT_EQ(model.floor_time(0), t0 + 4096 * 60 - skew);
   run.tick(0x1, ~0u, {{0, single_beat(edge + 61, 4, 511)}});
 
   // stall cycles advance M by 150 each, and only while nothing is accepted. The cycle that
@@ -1027,18 +1036,116 @@ void test_port_timing() {
 
   model.finish();
   const auto& singles = model.singles();
-  EXPECT_EQ(singles.size(), 23u);
-  if (singles.size() == 23) {
+  EXPECT_EQ(singles.size(), 5u);
+  if (singles.size() == 5) {
     EXPECT_TRUE(singles[0].fate == Fate::kKept);
     EXPECT_TRUE(singles[1].fate == Fate::kLate);
     EXPECT_EQ(singles[1].late_margin, -1);
     EXPECT_TRUE(!singles[1].late_ambiguous);
     EXPECT_EQ(singles[0].skew, skew + 1);
-    for (int i = 2; i < 22; ++i) EXPECT_TRUE(singles[i].fate == Fate::kKept);
-    EXPECT_TRUE(singles[22].fate == Fate::kLate);
+    EXPECT_TRUE(singles[2].fate == Fate::kKept);
+    EXPECT_TRUE(singles[3].fate == Fate::kKept);
+    EXPECT_TRUE(singles[4].fate == Fate::kLate);
   }
   EXPECT_EQ(model.counters().global[kCntLate], 2);
   EXPECT_TRUE(model.warnings().late_ambiguous == 0);
+}
+
+// a backlog that ends when its link catches up, and one that a module leaves idle
+
+void test_backlog_end() {
+  PortRun run;
+  Model& model = run.model;
+  const uint64_t t0 = kStart;
+  const uint64_t skew = 128000;
+
+  run.tick();
+  uint64_t write = run.cycle - 1;
+  model.set_link_enable(0x3);
+  while (run.cycle < write + kStartCycles) run.tick();
+  run.tick(0x3, ~0u, {{0, heartbeat(t0)}, {1, heartbeat(t0)}});
+  for (int i = 0; i < 12; ++i) run.tick();
+  EXPECT_EQ(model.floor_time(0), t0 - skew);
+
+  // link 0 held while link 1 moves M on by S + 35840
+  for (uint64_t k = 1; k <= 40; ++k) run.tick(0x3, 0x2, {{1, heartbeat(t0 + 4096 * k)}});
+  for (int i = 0; i < 12; ++i) run.tick(0x3, 0x2, {{1, heartbeat(t0 + 4096 * 40)}});
+  EXPECT_EQ(model.m_time(), t0 + 4096 * 40);
+  EXPECT_EQ(model.stall_cycles(), 0u);
+
+  // released with a bubble, still behind M - S, then caught up at exactly M - S
+  const uint64_t caught = t0 + 4096 * 40 - skew;
+  run.tick(0x1, ~0u, {{0, single_beat(t0 + 100, 1, 511)}});
+  run.tick(0x0);
+  run.tick(0x1, ~0u, {{0, single_beat(t0 + 16000, 1, 511)}});
+  run.tick(0x1, ~0u, {{0, single_beat(t0 + 32000, 1, 511)}});
+  run.tick(0x1, ~0u, {{0, single_beat(caught - 1, 1, 511)}});
+  EXPECT_TRUE(model.link_backlogged(0));
+  EXPECT_EQ(model.floor_time(0), t0 - skew);
+  run.tick(0x1, ~0u, {{0, single_beat(caught, 1, 511)}});
+  EXPECT_TRUE(model.link_backlogged(0));
+  run.tick();
+  EXPECT_TRUE(!model.link_backlogged(0));
+  EXPECT_EQ(model.floor_time(0), caught);
+
+  // the floor follows M again once the backlog has ended
+  for (uint64_t k = 41; k <= 52; ++k) run.tick(0x2, ~0u, {{1, heartbeat(t0 + 4096 * k)}});
+  run.tick(0x1, ~0u, {{0, single_beat(caught + 100, 1, 511)}});
+
+  // a backlog that 15 idle cycles keep and the 16th ends
+  run.tick(0x3, 0x2, {{1, heartbeat(t0 + 4096 * 52)}});
+  uint64_t held = model.floor_time(0);
+  for (uint64_t k = 53; k <= 67; ++k) run.tick(0x2, ~0u, {{1, heartbeat(t0 + 4096 * k)}});
+  EXPECT_TRUE(model.link_backlogged(0));
+  EXPECT_EQ(model.floor_time(0), held);
+  run.tick(0x2, ~0u, {{1, heartbeat(t0 + 4096 * 68)}});
+  EXPECT_TRUE(model.link_backlogged(0));
+  run.tick();
+  EXPECT_TRUE(!model.link_backlogged(0));
+  EXPECT_TRUE(model.floor_time(0) > held);
+
+  model.finish();
+  const auto& singles = model.singles();
+  EXPECT_EQ(singles.size(), 6u);
+  if (singles.size() == 6) {
+    for (int i = 0; i < 5; ++i) EXPECT_TRUE(singles[i].fate == Fate::kKept);
+    EXPECT_TRUE(singles[5].fate == Fate::kLate);
+  }
+  EXPECT_EQ(model.counters().global[kCntLate], 1);
+}
+
+// the lag check runs in every cycle, also for a link without a reference after 16 jumps
+
+void test_lag_check() {
+  Bank bank = open_bank(kTakeAll);
+  Scan scan(bank);
+  const uint64_t far = kStart + (uint64_t(1) << 40) + 5;
+  for (int i = 0; i < 16; ++i) scan.model.beat(0, heartbeat(kStart + 20000 + uint64_t(i)));
+  EXPECT_TRUE(!scan.model.link_reference(0));
+  EXPECT_TRUE(scan.model.link_p_valid(0));
+  scan.model.beat(0, heartbeat(far));
+  EXPECT_TRUE(scan.model.link_p_valid(0));
+  EXPECT_EQ(scan.model.m_time(), kStart);
+
+  // link 1, enabled again, takes M 2^36 + 1000 ahead, and links 0 and 3 lose P without a beat
+  uint64_t ahead = kStart + (uint64_t(1) << 36) + 1000;
+  scan.model.set_link_enable(0xFFFFFFFDu);
+  scan.model.set_link_enable(0xFFFFFFFFu);
+  scan.model.beat(1, heartbeat(ahead));
+  EXPECT_TRUE(scan.model.link_p_valid(3));
+  scan.model.beat(2, heartbeat(ahead - 100));
+  EXPECT_TRUE(!scan.model.link_p_valid(0));
+  EXPECT_TRUE(!scan.model.link_p_valid(3));
+  EXPECT_TRUE(!scan.model.link_reference(3));
+  EXPECT_TRUE(scan.model.link_p_valid(2));
+
+  // the far heartbeat now sets P
+  scan.model.beat(0, heartbeat(far));
+  EXPECT_TRUE(scan.model.link_reference(0));
+  EXPECT_EQ(scan.model.m_time(), far & kTimeMask);
+  scan.model.finish();
+  EXPECT_EQ(scan.count(kCntOutOfOrder), 17);
+  EXPECT_EQ(scan.model.counters().link_loss[0], 17);
 }
 
 void test_links_and_options() {
@@ -1378,7 +1485,9 @@ int main() {
   test_history();
   test_history_start();
   test_forward_jump();
+  test_lag_check();
   test_port_timing();
+  test_backlog_end();
   test_build_options();
   test_links_and_options();
   test_late_cut();

@@ -412,8 +412,7 @@ std::string test_errors_link(const TestArgs& args) {
   return bench.summary + text;
 }
 
-// a forward jump of 2^13 LSB or more between singles, checked against the rule directly because
-// the model has no forward limit
+// a forward jump of 2^14 LSB or more between singles, checked against the rule directly
 std::string test_errors_link_jump(const TestArgs& args) {
   Bench bench(args.seed, 2);
   Build build = begin(bench);
@@ -442,9 +441,9 @@ std::string test_errors_link_jump(const TestArgs& args) {
   std::vector<Beat> beats;
   for (const auto& single : good) beats.push_back(beat_of(single));
   const int64_t anchor = good[20].raw_time;
-  Beat exact = beat_of(single_at(0, local_index(50, 1), anchor + 8192));
+  Beat exact = beat_of(single_at(0, local_index(50, 1), anchor + 16384));
   exact.time = anchor + 1;
-  Beat beyond = beat_of(single_at(0, local_index(51, 2), anchor + 8192 + 500));
+  Beat beyond = beat_of(single_at(0, local_index(51, 2), anchor + 16384 + 500));
   beyond.time = anchor + 2;
   beats.push_back(exact);
   beats.push_back(beyond);

@@ -20,6 +20,8 @@ void LinkDriver::start(int64_t module_time) {
 void LinkDriver::stop() {
   running = false;
   presenting_ = false;
+  held_ = false;
+  bubble_ = false;
 }
 
 // heartbeats belong to the module's own stream at their module times, so a backlog behind
@@ -27,6 +29,11 @@ void LinkDriver::stop() {
 bool LinkDriver::drive(int64_t common_time, std::mt19937_64& rng) {
   if (presenting_) return true;
   if (!running) return false;
+  if (bubble_) {
+    bubble_ = false;
+    bubbles++;
+    return false;
+  }
 
   int64_t now = module_time(common_time);
   if (now < start_time) return false;
@@ -69,6 +76,8 @@ void LinkDriver::accepted(uint64_t cycle, std::vector<AcceptedBeat>& log) {
   log.push_back(AcceptedBeat{cycle, link, presented_.data, presented_.source, presented_heartbeat_,
                              timed, presented_.time});
   presenting_ = false;
+  bubble_ = held_ && bubble_after_hold;
+  held_ = false;
 }
 
 Harness::Harness(int links_used, uint64_t seed) : num_links(links_used), rng(seed) {
@@ -241,6 +250,7 @@ void Harness::step() {
   // consequences of the edge
   if (rst_n && on_cycle) on_cycle(cycle, tvalid, ready);
   for (int i = 0; i < kMaxLinks; i++) {
+    if (((tvalid & ~ready) >> i) & 1) links[i].refused();
     if (!((accepted >> i) & 1)) continue;
     if (first_ready_cycle[i] == 0) first_ready_cycle[i] = cycle;
     bool heartbeat = ((links[i].data() >> 62) & 3) == 1;

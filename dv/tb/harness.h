@@ -69,6 +69,9 @@ class LinkDriver {
   // the module clock jumps ahead by jump once it reaches jump_from
   int64_t jump_from = INT64_MAX;
   int64_t jump = 0;
+  // tvalid stays low for one cycle after the first beat accepted after a low tready
+  bool bubble_after_hold = false;
+  uint64_t bubbles = 0;
 
   std::deque<LinkBeat> queue;
 
@@ -77,6 +80,7 @@ class LinkDriver {
   bool drive(int64_t common_time, std::mt19937_64& rng);
   uint64_t data() const { return presented_.data; }
   void accepted(uint64_t cycle, std::vector<AcceptedBeat>& log);
+  void refused() { held_ = true; }
   bool idle() const { return queue.empty() && !presenting_; }
   int64_t module_time(int64_t common_time) const {
     int64_t time = common_time - skew;
@@ -89,6 +93,8 @@ class LinkDriver {
   bool need_first_heartbeat_ = false;
   bool presented_heartbeat_ = false;
   bool jumped_ = false;
+  bool held_ = false;
+  bool bubble_ = false;
   LinkBeat presented_;
   int64_t last_heartbeat_ = 0;
   int64_t next_heartbeat_ = 0;

@@ -1301,6 +1301,54 @@ std::string test_stall_advance(const TestArgs& args) {
          " late=" + std::to_string(late) + " within the bound=" + std::to_string(within);
 }
 
+// the bursting link of stall_advance leaves tvalid low for one cycle after every release
+std::string test_backlog_bubble(const TestArgs& args) {
+  const int bursting = 0, silent = 16;
+  const uint32_t mask = 1u << bursting | 1u << silent;
+  Bench bench(args.seed, 2);
+  bench.generator.realistic_calibration = false;
+  bench.start();
+  auto& generator = bench.generator;
+  auto& rng = generator.rng();
+  std::uniform_int_distribution<int> ring(0, 63), offset(0, 15);
+  std::normal_distribution<double> energy(511.0, 20.0);
+  std::exponential_distribution<double> gap(1.0 / (40.0 * kNs));
+  std::vector<ScanSingle> singles;
+  for (int i = 0; i < 1500; i++) {
+    singles.push_back(generator.make_single(bursting, local_index(ring(rng), offset(rng)),
+                                            1 * kUs + i * kNs, energy(rng)));
+  }
+  for (double t = gap(rng); t < 8 * kUs; t += gap(rng)) {
+    singles.push_back(generator.make_single(silent, local_index(ring(rng), offset(rng)),
+                                            static_cast<int64_t>(t), energy(rng)));
+  }
+  sort_by_raw(singles);
+  configure(bench, list_bank(), singles);
+  bench.set_skews(0);
+  LinkDriver& link = bench.h.links[silent];
+  link.skew = kSkewBound - 500 * kNs;
+  bench.h.links[bursting].bubble_after_hold = true;
+  bench.set_link_enable(mask);
+  int64_t start = bench.scan_start();
+  shift_times(singles, start);
+  link.silent_from = link.start_time;
+  link.silent_until = start + 2500 * kNs - link.skew;
+  bench.queue(singles);
+
+  CheckOptions options;
+  options.latency_target = false;
+  std::string summary = finish(bench, options);
+  if (bench.h.stalled_cycles == 0) fail("the burst never filled its FIFO");
+  const uint64_t bubbles = bench.h.links[bursting].bubbles;
+  if (bubbles == 0) fail("no bubble after a release");
+  size_t late = 0;
+  for (const auto& single : bench.model->singles()) {
+    late += single.link == bursting && single.fate == fc::Fate::kLate;
+  }
+  return summary + " bubbles=" + std::to_string(bubbles) + " late on the burst=" +
+         std::to_string(late);
+}
+
 }  // namespace
 
 // tests kept in their own files, linked in when present
@@ -1334,6 +1382,7 @@ const std::map<std::string, TestBody>& test_registry() {
       {"heartbeat_jump", test_heartbeat_jump},
       {"heartbeat_jump_far", test_heartbeat_jump_far},
       {"stall_advance", test_stall_advance},
+      {"backlog_bubble", test_backlog_bubble},
   };
   static bool added = false;
   if (!added) {

@@ -24,83 +24,99 @@ make lint       # Verilator -Wall and slang on the four shipped build configurat
 make test       # model self-test, unit testbenches and the top-level regression lists
 make elab       # Yosys: no latch, loop, undriven or multiply driven net
 make formal     # SymbiYosys proofs
-make coverage   # line and branch coverage of rtl/ over the regression
+make coverage   # line, branch and cover-point coverage of rtl/ over the regression lists
 make mutants    # one-line RTL mutants against their tests
 make model      # Murphi models of the histogram cache (outside CI, installs rumur)
-make synth      # OpenROAD flow synthesis and slow-corner timing (outside CI)
+make synth      # OpenROAD flow synthesis of the full block and slow-corner timing (outside CI)
+make pnr        # OpenROAD flow layout of the units that fit, at two corners (outside CI)
+make gls        # gate-level simulation of a 4-link netlist (outside CI)
 ```
 
-The specification is in `doc/`: `interface.rst` (ports, registers, formats), `processing.rst`
-(arithmetic), `design_review.rst`, and one page per unit. Software uses `sw/fc_cdu_regs.h`.
+`JOBS` bounds the parallel jobs of every target (default: all cores). `.ci/run` installs ccache,
+which the test, coverage and mutant builds share. The specification is in `doc/`: `interface.rst`
+(ports, registers, formats), `processing.rst` (arithmetic), `design_review.rst`, `verification.rst`,
+and one page per unit. Software uses `sw/fc_cdu_regs.h`. The identification register reads version
+1.0.
 
 ## Features
 
 Each feature below is wired into `fc_cdu` and exercised by the top-level tests named in
 `dv/tests/cases/`.
 
-- 32 AXI4-Stream links with time extension from the previous beat, drops on arrival (format,
-  time reference, forward and backward time jumps, bad crystal, late), 128-entry singles FIFOs,
-  link enable and disable during a scan, and the backlogged-link rule.
+- 32 AXI4-Stream links with time extension from the previous beat, drops on arrival (format, time
+  reference, backward steps and forward jumps of singles and heartbeats, bad crystal, late),
+  128-entry singles FIFOs, link enable and disable during a scan, and the backlogged-link rule.
+  Every late drop is decided by what is seen at the ports, with a fixed lag of 11 cycles.
 - A 31-node merge tree on raw time with watermarks, so silent links release the tree after the
   skew bound and a silent link cannot hold it while every live FIFO is full.
 - Calibration from double-banked tables (time offset, energy gain and offset, energy window, dead
-  mask, pile-up reject) and a 16-entry reorder buffer into calibrated-time order.
+  mask, pile-up reject) and a 16-entry reorder buffer into calibrated-time order. Both table banks
+  can be written and read during traffic, and no access is lost.
 - Prompt and delayed coincidence windows with take all, kill all and highest energy, a module-pair
-  FOV table, and one event per cycle from two engines.
+  FOV table, one event per cycle from two engines, and an exact rule for delayed history loss.
 - LOR and TOF addressing with a span table, and a list-mode ring with lap bits, flush, frame and
   gate markers, and error accounting.
 - A histogrammer with a 32-line write-combining cache, 24 fills in flight, age write-back, a
-  pending-write list and frame drain. Its protocol was model-checked in Murphi first (`make model`).
-- Epoch and frame switches at a programmed time T with shadow banks, table swap, late arming and
-  switch completion.
+  pending-write list and frame drain. Its protocol and its increment pipeline are model-checked in
+  Murphi (`make model`).
+- Epoch and frame switches at a programmed time T with shadow banks, table swap, late arming,
+  switch completion and cancel.
 - APB registers with counters read through a snapshot, interrupts, and AXI error capture.
 - Build options `HistEn` and `DelayedEn`, each tested at 0.
 
 ## Measured results
 
+Each target of the requirements is listed beside its figure. Figures are from this tree unless the
+note below the table says otherwise.
+
 | figure | value | target | measured by |
 |---|---|---|---|
-| aggregate singles rate without loss, 32 links, 1.9 us skew spread | 336 to 352 Mcps, no single lost | 340 Mcps | `make test` (`rate_340`, seeds 1 to 4) |
-| list-mode latency, later single in to record written | max 2181 ns, mean 0.8 us | 2.5 us | `make test` (`rate_340`) |
+| aggregate singles rate without loss, 32 links, full skew | 336 to 352 Mcps, no single lost, largest skew at the ports 1999.4 to 2000.7 ns | 340 Mcps with 2 us skew | `make test` (`rate_340`, seeds 1 to 4) |
+| list-mode latency, later single in to record written | max 2261 ns, mean 0.85 us | 2.5 us | `make test` (`rate_340`) |
+| list-mode latency during an epoch and frame switch | max 4727 ns (missed) | 2.5 us | `make test` (`switch_340`, 355 to 374 Mcps) |
 | counts after an epoch and a frame switch at full rate | equal to the model at 355 to 374 Mcps | no change | `make test` (`switch_340`) |
 | histogram increments against 300 ns memory latency | 40 M/s with no link stall cycle | 40 M/s, no stall | `make test` (`hist_rate`) |
-| histogram count latency | 2012 ns at 1 M/s, 1960 ns at 40 M/s (2320 ns worst over 13 seeds) | 2.5 us | `make test` (`hist_latency`) |
-| synthesis, full size, slow corner before placement | 562,087 cells, 310,716 um2, worst setup slack +290 ps at 2353 ps | no negative slack | `make synth` |
-| histogram cache models | 4.02 M and 3.40 M states, no error | | `make model` |
-| line and branch coverage of `rtl/` over the regression | 95.6 % of lines, 94.8 % of branches | 90 % | `make coverage` |
-| formal proofs | 13 of 13 complete (10 proofs, 3 cover runs) | | `make formal` |
-| mutants | 25 killed, 3 proved equivalent, 2 waived, of 30 | | `make mutants` |
-| CI run on an 8-core machine, clean clone | 48 min in all: lint 32 s, test 489 s, elab 83 s, formal 53 s, coverage 210 s, mutants about 34 min | 30 min | `.ci/run` (`make ci`) |
+| histogram count latency, random scans | max 2094 ns at 1 M/s and 40 M/s | 2.5 us | `make test` (`hist_latency`, seeds 1 and 2) |
+| histogram count latency, worst case built from the design | 2581 ns to the write beat (missed), 2808 ns derived bound | 2.5 us | `make test` (`hist_worst_latency`), `doc/hist.rst` |
+| synthesis, full size, slow corner before placement | SYNTH_FIGURE | no negative slack | `make synth` |
+| layout by unit at 425 MHz, WC and BC corners | PNR_FIGURE | every net routed, no DRC, no negative slack | `make pnr` |
+| gate-level reset from unknown state, 4-link netlist | every control output known | | `make gls` (Icarus) |
+| histogram cache models | 5.69 M and 3.81 M states, no error | | `make model` |
+| line and branch coverage of `rtl/` | COVERAGE_FIGURE | 90 % | `make coverage` |
+| formal proofs | 23 of 23 pass: 16 complete proofs, 1 bounded at 24 cycles, 6 cover runs | | `make formal` |
+| mutants | MUTANT_FIGURE | | `make mutants` |
+| CI run on an 8-core machine, clean clone | CI8_FIGURE | 30 min | `.ci/run` (`make ci`) |
+| CI run pinned to 2 cores | 60 min 20 s: lint 38 s, test 26 min, elab 68 s, formal 86 s, coverage 3.5 min, mutants 27 min | under 100 min | `taskset -c 6,7 make ci JOBS=2` |
 
-The skew spread in the rate tests is 1.9 us rather than 2 us, because a link exactly at the bound
-sits on the late boundary. The synthesis figure was taken before the last fixes to the sorter's
-history cursor and the register decode, and has not been taken again since. A mutant of a unit
-tested at the top level needs its own Verilator build of the block (5 to 9 minutes), so the mutant
-stage is the longest part of `make ci` and keeps it above its 30-minute aim.
+NOTES_FIGURES
 
 ## Known issues
 
 Each entry is a failing test, a missed target, a weakness or a feature not yet built, with its
 reason. A test named here in backquotes does not fail `make test`.
 
-- `overload`: the reference model applies the late rule to links held back by back-pressure,
-  which the backlogged-link rule exempts, so it expects late drops that the block rightly does not
-  make. The end of a backlog cannot be seen at the ports, so the model needs a rule for it.
-- `errors_pipeline`: its history-loss stimulus puts some delayed windows 432 to 528 singles behind
-  their openers, where the loss count depends on the sorter's backlog, so the model cannot give an
-  exact count. The reorder half of the test passes.
-- Coverage reports lines and branches only. The SVA cover points in the units are not collected
-  into a report.
-- A corrupted heartbeat far ahead of its link's time is accepted and moves M, after which good
-  singles of the other links are dropped as late. Only singles are checked for forward jumps.
-- A table access to the active bank that meets a calibration read is lost. Software writes the
-  active bank only with no single in flight, and an assertion reports the collision.
-- An armed switch can only be cancelled by reset.
-- The formal proofs do not cover the histogrammer's one-line-per-address rule (only its
-  pending-write list) or the merge's link join and M, which simulation alone checks.
-- Coverage counted per instance point, rather than per source line, is 89.4 percent of lines.
-- `make ci` takes 48 minutes against an aim of 30, mostly in the mutant stage.
-- The histogram count latency has little margin: 2320 ns worst over 13 seeds of `hist_latency`
-  against 2.5 us.
-- Place and route (`make pnr`) and the gate-level simulation of the netlist are not built. The
-  synthesized netlist has only been timed before placement.
+- `hist_worst_latency`: the histogram count latency target is missed. The merge wait (S + 64 ns)
+  and one 300 ns memory latency leave about 84 ns for the rest of the path, and an increment queued
+  behind 24 fill returns takes longer. The bound derived in `doc/hist.rst` is 2808 ns for an
+  isolated event, and more for take-all groups (3325 ns for a group of 8 singles, 4904 ns for 16).
+- `unit_hist_latency`: the histogram unit testbench's check of the same worst case against 2.5 us
+  (2598 ns).
+- `stall_advance`: its check that the back-pressured link loses no single predates the rule that
+  ends a backlog once the link has caught up with M - S. On seed 2 the stall advance carries M past
+  the link's queued singles, and 4 of them are dropped as late. The design and the model agree, and
+  the interface page allows these drops.
+- List-mode and histogram latency during an epoch switch at 355 to 374 Mcps reaches 4.7 us and
+  5.4 us (`switch_340`), above the 2.5 us target. The cause has not been analysed.
+- With the exact history-loss limit of 448 singles, delayed windows at D = 1 us are lost above
+  about 380 M singles/s into the sorter (3e-4 of windows at 380 M/s, 12.6 percent at 425 M/s).
+  At the rated load, about 204 M/s reach the sorter and none is lost. A 1,024-entry ring would
+  remove it.
+- Rewriting the active table bank during a scan faster than one entry per 10 cycles delays the
+  singles and back-pressures the links. Nothing is lost.
+- The block is not laid out whole. At 2 links it still has about 327,000 cells, because the
+  histogrammer, the register banks and the sorter do not scale with the link count, and they have
+  no reduced-size parameters. `make pnr` lays out only the units under 40,000 cells, and
+  `fc_csr_banks` (53,900 cells) and the histogrammer's top level (46,200) are not laid out.
+- The gate-level run of a top-level test on the netlist (`make gls`, Verilator) has not finished.
+  Verilating the 343,000-cell netlist took over an hour. Only the Icarus reset check has passed.
+- The cover points of the unit testbenches are not collected into the coverage report.

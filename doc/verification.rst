@@ -90,17 +90,18 @@ again. At most two rows may be waived without a proof, each with its reason in t
 Results
 ~~~~~~~
 
-The table holds 30 rows. Every row builds and every line still holds its old text. Rows 10, 17 and
-22 are proved equivalent. Rows 6 and 27 are waived: both are equivalent by inspection, and their
-``eqy`` setups did not finish or could not match the registers involved. Every other row is killed
-by the test named in its row. ``make mutants`` runs the rows of the units named in
-``MUTANT_UNITS``, which holds every unit.
+The table holds 30 rows. Rows 5, 6, 11, 13, 21, 26 and 27 left it when their lines were changed
+or no longer held their text exactly once, and rows 31 to 37 were drawn in their place. Rows 10, 17
+and 22 are proved equivalent. No row is waived. Every other row is killed by the test named in its
+row. ``make mutants`` runs the rows of the units named in ``MUTANT_UNITS``, which holds every unit.
 
 Formal proofs
 -------------
 
-``make formal`` runs every SymbiYosys proof in ``formal/`` with ``abc pdr``. Each proof is complete,
-not bounded, and an undecided or timed-out proof fails the target. The properties are written as
+``make formal`` runs every SymbiYosys proof in ``formal/``, most of them with ``abc pdr`` and the
+histogram line proofs with k-induction (``smtbmc`` and yices, depth 12). Every proof is complete
+except ``merge_join_links4``, which is bounded at a depth of 24 cycles. An undecided or timed-out
+proof fails the target. The properties are written as
 immediate assertions in the small wrappers ``formal/*_check.sv``, and each has a concurrent
 counterpart in its unit that runs in every simulation.
 
@@ -134,6 +135,11 @@ counterpart in its unit that runs in every simulation.
      - depth 2 and 3
      - an address is found exactly while a write of it is outstanding, entries leave in order with
        their fields intact
+   * - ``fc_hist_lines`` with ``fc_hist_mem`` and ``fc_hist_pending``
+     - 4 lines, 2 fills in flight, a pending-write list of 2 and 4
+     - no two valid lines hold one address, every filling line is valid, no pending write holds the
+       address of a fill that has been sent and not yet decided, a read address is sent only for a
+       valid filling line, and the hit vector is the exact tag compare
    * - ``fc_reorder``
      - 2 and 3 entries
      - singles leave in (time, crystal) order, a tagged single is held once and leaves once or is

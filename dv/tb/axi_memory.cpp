@@ -154,6 +154,7 @@ bool AxiMemory::update(uint64_t cycle, const AxiManagerPins& in) {
     }
 
     if (a.id == kListModeId) {
+      list_writes.push_back({cycle, a.addr, p.strb, p.data});
       for (int k = 0; k < 4; k++) {
         if (((p.strb >> (8 * k)) & 0xFF) == 0) continue;
         if (((p.strb >> (8 * k)) & 0xFF) != 0xFF) fail("list-mode strobe splits a record");

@@ -102,6 +102,15 @@ class AxiMemory {
   std::unordered_map<uint64_t, std::vector<CounterWrite>> counter_writes;
   const SlotWrite* slot(uint64_t addr) const;
 
+  // list-mode W beats in the order they were accepted
+  struct ListWrite {
+    uint64_t cycle;
+    uint64_t addr;
+    uint32_t strb;
+    Line data;
+  };
+  std::vector<ListWrite> list_writes;
+
   uint64_t write_count = 0;
   uint64_t read_count = 0;
   uint64_t error_responses = 0;

@@ -1957,6 +1957,128 @@ std::string test_list_stall(const TestArgs& args) {
   return bench.summary + text;
 }
 
+// list-mode beat packing by record count and by flush time
+
+struct FlushPhase {
+  std::vector<AxiMemory::ListWrite> writes;
+  std::vector<uint64_t> records;
+  std::vector<uint64_t> placed;
+  std::string summary;
+};
+
+FlushPhase run_flush_phase(uint64_t seed, uint32_t flush, const std::vector<int64_t>& offsets) {
+  Bench bench(seed, 32);
+  Build build = begin(bench);
+  set_globals(bench, build, 128000, flush);
+  fc::Bank bank = list_bank();
+
+  // one isolated prompt pair per offset, each on its own two links
+  const Plan timing = plan(bench);
+  std::vector<ScanSingle> singles;
+  std::vector<uint32_t> closing;
+  for (size_t k = 0; k < offsets.size(); k++) {
+    const int64_t time = timing.base + 2 * kUs + offsets[k];
+    const int link = static_cast<int>(2 * k) % build.links;
+    singles.push_back(single_at(link, local_index(5 + 3 * static_cast<int>(k), 2), time));
+    singles.push_back(single_at(link + 1, local_index(9 + 3 * static_cast<int>(k), 7), time + 40));
+    closing.push_back(singles.back().crystal());
+  }
+  bench.write_active_bank(bank);
+  Table table;
+  add_entries(table, singles);
+  load_table(bench, table);
+  bench.setup_ring(kRingBase, kRingSize);
+  rewind(bench, timing);
+  bench.set_link_enable(0xFFFFFFFFu);
+  std::vector<Beat> beats;
+  for (const auto& single : singles) beats.push_back(beat_of(single));
+  send(bench, beats);
+
+  // cycle at which the closing single of each pair leaves calibration
+  probe_log().clear();
+  FlushPhase phase;
+  phase.placed.assign(closing.size(), 0);
+  size_t seen = 0;
+  const int64_t end = timing.base + 2 * kUs + offsets.back() + 10 * kUs;
+  while (bench.h.now_time() < end) {
+    bench.run(1);
+    const auto& cal = probe_log().cal;
+    for (; seen < cal.size(); seen++) {
+      if (cal[seen].token) continue;
+      for (size_t k = 0; k < closing.size(); k++) {
+        if (cal[seen].crystal == closing[k]) phase.placed[k] = bench.h.cycle;
+      }
+    }
+  }
+  bench.drain();
+  bench.check();
+
+  expect_equal(bench.model->events().size(), offsets.size(), "model events");
+  for (size_t k = 0; k < closing.size(); k++) {
+    if (phase.placed[k] == 0) fail("closing single of pair " + std::to_string(k) + " never calibrated");
+  }
+  phase.writes = bench.h.memory.list_writes;
+  phase.records = bench.actual_records;
+  phase.summary = bench.summary;
+  return phase;
+}
+
+uint64_t record_word(const Line& data, int slot) {
+  uint64_t word = 0;
+  for (int i = 7; i >= 0; i--) word = word << 8 | data[8 * slot + i];
+  return word;
+}
+
+std::string test_list_flush(const TestArgs& args) {
+  char text[160];
+
+  // four events within a long flush time fill exactly one beat
+  constexpr uint32_t kLongFlush = 2000;
+  const int64_t spacing = cycles_to_lsb(300);
+  FlushPhase full = run_flush_phase(args.seed, kLongFlush, {0, spacing, 2 * spacing, 3 * spacing});
+  expect_equal(full.records.size(), 4, "records with the long flush time");
+  expect_equal(full.writes.size(), 1, "list-mode writes with the long flush time");
+  const AxiMemory::ListWrite& beat = full.writes.front();
+  if (beat.addr != kRingBase) fail("full beat written at " + hex(beat.addr));
+  if (beat.strb != 0xFFFFFFFFu) fail("full beat written with strobes " + hex(beat.strb));
+  for (int k = 0; k < 4; k++) {
+    if (record_word(beat.data, k) != full.records[k]) fail("full beat record " + std::to_string(k));
+  }
+  if (full.placed.back() - full.placed.front() >= kLongFlush) fail("events spread beyond the flush time");
+  if (beat.cycle < full.placed.back()) fail("full beat written before its last event");
+
+  // one event alone goes out on the flush time as a partial beat
+  constexpr uint32_t kShortFlush = 16;
+  constexpr uint64_t kSlack = 200;
+  FlushPhase partial = run_flush_phase(args.seed + 1, kShortFlush, {0, 3 * kUs});
+  expect_equal(partial.records.size(), 2, "records with the short flush time");
+  expect_equal(partial.writes.size(), 2, "list-mode writes with the short flush time");
+  const AxiMemory::ListWrite& first = partial.writes[0];
+  const AxiMemory::ListWrite& second = partial.writes[1];
+  if (first.addr != kRingBase || second.addr != kRingBase) {
+    fail("partial beats written at " + hex(first.addr) + " and " + hex(second.addr));
+  }
+  if (first.strb != 0xFFu) fail("first partial beat written with strobes " + hex(first.strb));
+  if (second.strb != 0xFF00u) fail("second partial beat written with strobes " + hex(second.strb));
+  if (record_word(first.data, 0) != partial.records[0]) fail("first partial beat record");
+  if (record_word(second.data, 1) != partial.records[1]) fail("second partial beat record");
+
+  // the calibration cycle of the closing single is the earliest the record can be placed
+  for (size_t k = 0; k < 2; k++) {
+    const uint64_t placed = partial.placed[k], written = partial.writes[k].cycle;
+    if (written < placed + kShortFlush || written > placed + kShortFlush + kSlack) {
+      fail("partial beat " + std::to_string(k) + " written " + std::to_string(written - placed) +
+           " cycles after its closing single was calibrated");
+    }
+  }
+
+  std::snprintf(text, sizeof text, " full beat %llu cycles after the last event, partial beats %llu and %llu cycles",
+                static_cast<unsigned long long>(beat.cycle - full.placed.back()),
+                static_cast<unsigned long long>(first.cycle - partial.placed[0]),
+                static_cast<unsigned long long>(second.cycle - partial.placed[1]));
+  return full.summary + text;
+}
+
 }  // namespace
 
 void add_status_tests(std::map<std::string, TestBody>& registry) {
@@ -1971,6 +2093,7 @@ void add_status_tests(std::map<std::string, TestBody>& registry) {
   registry["backpressure_stall"] = test_backpressure_stall;
   registry["table_readback"] = test_table_readback;
   registry["list_stall"] = test_list_stall;
+  registry["list_flush"] = test_list_flush;
   registry["triples"] = test_triples;
   registry["table_active"] = test_table_active;
   registry["table_hot_entry"] = test_table_hot_entry;

@@ -821,6 +821,91 @@ std::string test_frame(const TestArgs& args) {
                     0x321);
 }
 
+// a frame switch that fires while the write channel holds the pipeline back
+
+std::string test_stalled(const TestArgs& args) {
+  int links = args.links ? args.links : 32;
+  uint32_t mask = spread_mask(links);
+  Bench bench(args.seed, links);
+  bench.start();
+  auto singles = bench.generator.generate(scan_config(150, 14, mask), 0);
+  fc::Bank old_bank = hist_bank(0);
+  fc::Bank new_bank = hist_bank(1);
+  new_bank.window = 192;
+  configure(bench, old_bank, singles);
+  preload_inactive(bench, moved_table(bench, singles, -40, 16));
+  bench.set_skews(kFullSkew);
+  bench.set_link_enable(mask);
+  int64_t start = bench.scan_start();
+  shift_times(singles, start);
+  bench.queue(singles);
+
+  std::vector<PlannedSwitch> plans(1);
+  plans[0].time = start + 5 * kUs;
+  plans[0].flags = regs::kArmTableSwap | regs::kArmNewFrame;
+  plans[0].number = 0x2C4;
+  plans[0].bank = new_bank;
+
+  // the merge reaches T about one skew after the links send it, so the stall spans that time
+  auto& memory = bench.h.memory;
+  const double aw_rate = memory.aw_ready_rate, w_rate = memory.w_ready_rate;
+  const int64_t stall_from = plans[0].time + bench.max_skew() - 2 * kUs;
+  const int64_t stall_to = plans[0].time + bench.max_skew() + 2 * kUs;
+  bool stalled = false, released = false;
+  bool fired_in_stall = false;
+  uint64_t stalled_before = 0, writes_in_stall = 0;
+  bench.h.watchdog_limit = 200000;
+  SwitchRun run;
+  run.poll_cycles = 16;
+  run.on_poll = [&](Bench& b) {
+    int64_t now = b.h.now_time();
+    if (!stalled && now >= stall_from) {
+      stalled = true;
+      memory.aw_ready_rate = 0;
+      memory.w_ready_rate = 0;
+      stalled_before = b.h.stalled_beats;
+      writes_in_stall = memory.write_count;
+    }
+    if (stalled && !released) {
+      if (!(read_status(b) & regs::kStatusArmed)) fired_in_stall = true;
+      if (now >= stall_to) {
+        released = true;
+        writes_in_stall = memory.write_count - writes_in_stall;
+        memory.aw_ready_rate = aw_rate;
+        memory.w_ready_rate = w_rate;
+      }
+    }
+  };
+  run_switches(bench, plans, run);
+  if (!released) fail("the scan ended before the stall was released");
+  if (!fired_in_stall) fail("the switch did not fire while the write channel was stalled");
+  if (bench.h.stalled_beats == stalled_before) fail("the stall never backed up a link");
+
+  CheckOptions options;
+  options.latency_target = false;
+  std::string summary = finish(bench, options);
+  require_fired(bench);
+
+  uint32_t status = bench.apb.read(regs::kStatus);
+  if (!(status & regs::kStatusEpoch)) fail("STATUS epoch did not move");
+  if (!(status & regs::kStatusTableBank)) fail("STATUS table bank did not move");
+  if (status & regs::kStatusBusy) fail("switch still busy after the scan");
+  std::vector<long> markers = marker_positions(bench);
+  if (markers.size() != 1) fail("expected one frame marker");
+  fc::DecodedRecord marker = fc::decode_record(bench.actual_records[markers[0]]);
+  if (marker.number != plans[0].number ||
+      marker.cut_time != (static_cast<uint64_t>(plans[0].time) & kTimeMask)) {
+    fail("marker number or cut time");
+  }
+  check_irq(bench, regs::kIrqSwitchDone, true, "switch done");
+  check_irq(bench, regs::kIrqFrameDone, true, "frame done");
+  char text[96];
+  std::snprintf(text, sizeof text, " stalled beats=%llu writes in stall=%llu",
+                static_cast<unsigned long long>(bench.h.stalled_beats - stalled_before),
+                static_cast<unsigned long long>(writes_in_stall));
+  return summary + text;
+}
+
 // delay going up to 1 us and back down at high rate
 
 std::string test_delay(const TestArgs& args) {
@@ -1107,6 +1192,106 @@ std::string test_late(const TestArgs& args) {
       fail("old-epoch event " + fc::record_string(bench.actual_records[i]) + " after the marker");
     }
   }
+  std::string summary = bench.summary;
+  if (epochs.probed) summary += " epoch-checked=" + std::to_string(epochs.singles);
+  return summary + " cut " + std::to_string(lead / kNs) + " ns after T";
+}
+
+// a late arm at 340 Mcps with T just behind the singles entering calibration
+
+std::string test_late_traffic(const TestArgs& args) {
+  int links = args.links ? args.links : 32;
+  uint32_t mask = spread_mask(links);
+  Bench bench(args.seed, links);
+  bench.start();
+  auto singles = bench.generator.generate(scan_config(340, 10, mask), 0);
+  configure(bench, list_bank(), singles);
+  fc::Bank next = list_bank(fc::kHighestEnergy);
+  next.window = 320;
+  bench.write_shadow_bank(next);
+  bench.set_skews(1000 * kNs);
+  bench.set_link_enable(mask);
+  int64_t start = bench.scan_start();
+  shift_times(singles, start);
+  bench.queue(singles);
+
+  while (bench.h.now_time() < start + bench.max_skew() + 4 * kUs) bench.run(16);
+  int64_t merged_near = bench.h.now_time() - bench.max_skew();
+  uint64_t time = static_cast<uint64_t>(merged_near - 400 * kNs) & kTimeMask;
+  bench.arm_switch(time, regs::kArmGate, 0x1D3);
+  uint64_t armed_cycle = bench.h.cycle;
+  while (bench.apb.read(regs::kStatus) & regs::kStatusArmed) {
+    if (bench.h.cycle > armed_cycle + 400) fail("late switch did not fire at once");
+  }
+  uint32_t status = bench.apb.read(regs::kStatus);
+  if (!(status & regs::kStatusLate)) fail("late switch not shown in STATUS");
+  check_irq(bench, regs::kIrqLateArm, true, "late arm");
+
+  // the cut is at or after T and not far past the merge position at arming
+  uint64_t cut = read_cut(bench);
+  int64_t lead = static_cast<int64_t>((cut - time) & kTimeMask);
+  int64_t beyond = static_cast<int64_t>(((cut - (static_cast<uint64_t>(merged_near) & kTimeMask)) +
+                                         (uint64_t{1} << 47)) &
+                                        kTimeMask) -
+                   (int64_t{1} << 47);
+  if (lead < 0 || lead > 2 * kUs || beyond > 400 * kNs) {
+    fail("late cut time is " + std::to_string(lead / kNs) + " ns after T and " +
+         std::to_string(beyond / kNs) + " ns past the merge position at arming");
+  }
+  CheckOptions options;
+  options.require_clean_model = false;
+  options.latency_target = false;
+  bench.drain();
+
+  // a single at exactly the cut takes the tag the probe saw, as in switch_late
+  bool boundary_old = false;
+  for (const auto& single : singles) {
+    if ((static_cast<uint64_t>(single.raw_time) & kTimeMask) != cut) continue;
+    for (const ProbeCal& item : probe_log().cal) {
+      if (!item.token && item.crystal == single.crystal()) boundary_old |= item.epoch == 0;
+    }
+  }
+  bench.model->set_late_cut(0, boundary_old ? (cut + 1) & kTimeMask : cut);
+  bench.model->finish();
+  const fc::Warnings& warnings = bench.model->warnings();
+  if (warnings.epoch_ambiguous > 1 || warnings.late_ambiguous || warnings.unwritten_table_entries ||
+      warnings.reorder_overflow_possible || warnings.history_near_limit) {
+    fail("late stimulus outside what the model can predict");
+  }
+  options.records = !boundary_old;
+  bench.check(options);
+  if (boundary_old) {
+    std::vector<fc::Record> expected = bench.model->records();
+    for (fc::Record& record : expected) {
+      if (record.kind < fc::kRecFrame) continue;
+      fc::DecodedRecord marker = fc::decode_record(record.word);
+      record.word = fc::encode_marker(record.kind, marker.late, marker.number, cut);
+    }
+    std::string report = fc::compare_records(expected, bench.actual_records);
+    if (!report.empty()) fail("list mode with the single at the cut old: " + report.substr(0, 200));
+  }
+  EpochCheck epochs = check_epochs(bench, false);
+  require_fired(bench, true);
+
+  // old-tag singles lie at or below the cut and new-tag singles at or above it
+  for (const auto& single : bench.model->singles()) {
+    if (single.fate != fc::Fate::kKept) continue;
+    int64_t offset = static_cast<int64_t>(((single.raw_time - cut) + (uint64_t{1} << 47)) &
+                                          kTimeMask) -
+                     (int64_t{1} << 47);
+    if ((single.epoch == 0 && offset > 0) || (single.epoch == 1 && offset < 0)) {
+      fail("a single " + std::to_string(offset) + " LSB from the cut has epoch " +
+           std::to_string(single.epoch));
+    }
+  }
+
+  std::vector<long> markers = marker_positions(bench);
+  if (markers.size() != 1) fail("expected one gate marker");
+  fc::DecodedRecord marker = fc::decode_record(bench.actual_records[markers[0]]);
+  if (!marker.late || marker.cut_time != cut || marker.number != 0x1D3) {
+    fail("gate marker does not carry the late cut and number");
+  }
+  check_irq(bench, regs::kIrqSwitchDone, true, "switch done");
   std::string summary = bench.summary;
   if (epochs.probed) summary += " epoch-checked=" + std::to_string(epochs.singles);
   return summary + " cut " + std::to_string(lead / kNs) + " ns after T";
@@ -1562,10 +1747,12 @@ void add_switch_tests(std::map<std::string, TestBody>& registry) {
   registry["switch_table_only"] = test_table_only;
   registry["switch_gate"] = test_gate;
   registry["switch_frame"] = test_frame;
+  registry["switch_stalled"] = test_stalled;
   registry["switch_delay"] = test_delay;
   registry["switch_settings"] = test_settings;
   registry["switch_hold_bound"] = test_hold_bound;
   registry["switch_late"] = test_late;
+  registry["late_arm_traffic"] = test_late_traffic;
   registry["switch_epoch_check"] = test_epoch_check;
   registry["switch_frame_hist"] = test_frame_hist;
   registry["switch_340"] = test_340;

@@ -2078,6 +2078,143 @@ std::string test_list_flush(const TestArgs& args) {
   return full.summary + text;
 }
 
+// a link disabled while its FIFO is held full by a stalled write channel
+
+struct PortEvent {
+  bool is_beat;
+  uint64_t cycle;
+  uint32_t tvalid;
+  uint32_t tready;
+  AcceptedBeat beat;
+};
+
+std::string test_link_flush(const TestArgs& args) {
+  Bench bench(args.seed, 4);
+  Build build = begin(bench);
+  set_globals(bench, build, 128000);
+  const int flushed = 8;
+  const uint32_t mask = 1u << 0 | 1u << flushed | 1u << 16 | 1u << 24;
+  auto singles = bench.generator.generate(scan_config(100, 30, mask), 0);
+  fc::Bank bank = list_bank();
+  bench.write_active_bank(bank);
+  bench.load_table(singles);
+  bench.setup_ring(kRingBase, kRingSize);
+  bench.apb.write(regs::kIrqEnable, 0xFF);
+  for (auto& link : bench.h.links) link.skew = 0;
+  bench.h.links[16].skew = 200 * kNs;
+
+  // the model has no backlog, so it gets a skew bound that no single can break
+  fc::Global global;
+  global.num_links = build.links;
+  global.hist_en = build.hist;
+  global.delayed_en = build.delayed;
+  global.skew = 40 * kUs;
+  bench.model = std::make_unique<fc::Model>(global);
+  bench.model->set_bank(fc::kActive, bank);
+  for (const auto& [crystal, entry] : bench.generator.table_for(singles)) {
+    bench.model->set_table(fc::kActive, crystal, entry);
+  }
+
+  // port events are held back until the number of flushed singles is known
+  std::vector<PortEvent> events;
+  size_t disable_at = 0;
+  auto feed_beat = bench.h.on_beat;
+  auto feed_cycle = bench.h.on_cycle;
+  bench.h.on_beat = [&events](const AcceptedBeat& beat) {
+    events.push_back({true, beat.cycle, 0, 0, beat});
+  };
+  bench.h.on_cycle = [&events](uint64_t cycle, uint32_t tvalid, uint32_t tready) {
+    events.push_back({false, cycle, tvalid, tready, AcceptedBeat{}});
+  };
+
+  bench.set_link_enable(mask);
+  int64_t start = bench.scan_start();
+  shift_times(singles, start);
+  bench.queue(singles);
+  run_until(bench, start + 6 * kUs);
+
+  // stall the write channel until the links back up
+  auto& memory = bench.h.memory;
+  const double aw_rate = memory.aw_ready_rate, w_rate = memory.w_ready_rate;
+  memory.aw_ready_rate = 0;
+  memory.w_ready_rate = 0;
+  uint64_t stalled_before = bench.h.stalled_beats;
+  bench.h.watchdog_limit = 200000;
+  run_until(bench, start + 18 * kUs);
+  if (bench.h.stalled_beats == stalled_before) fail("the stall never backed up a link");
+
+  const uint32_t kept_mask = mask & ~(1u << flushed);
+  bench.apb.write(regs::kLinkEnable, kept_mask);
+  disable_at = events.size();
+  bench.link_mask = kept_mask;
+  bench.h.links[flushed].queue.clear();
+
+  run_until(bench, start + 21 * kUs);
+  memory.aw_ready_rate = aw_rate;
+  memory.w_ready_rate = w_rate;
+  bench.drain();
+  bench.snapshot_counters();
+  const uint64_t flushed_count = bench.last_link_loss[flushed];
+  if (!flushed_count) fail("the disabled link discarded no single");
+
+  // replay into the model without the last singles accepted before the disable
+  std::vector<bool> skip(events.size(), false);
+  uint64_t left = flushed_count;
+  for (size_t i = disable_at; i-- > 0 && left;) {
+    if (events[i].is_beat && events[i].beat.link == flushed && !events[i].beat.heartbeat) {
+      skip[i] = true;
+      left--;
+    }
+  }
+  if (left) fail("more singles discarded than the link accepted");
+  bench.h.on_beat = feed_beat;
+  bench.h.on_cycle = feed_cycle;
+  for (size_t i = 0; i < events.size(); i++) {
+    if (i == disable_at) bench.model->set_link_enable(kept_mask);
+    if (skip[i]) continue;
+    if (events[i].is_beat) {
+      feed_beat(events[i].beat);
+    } else {
+      feed_cycle(events[i].cycle, events[i].tvalid, events[i].tready);
+    }
+  }
+
+  bench.model->finish();
+  const fc::Warnings& warnings = bench.model->warnings();
+  if (warnings.epoch_ambiguous || warnings.reorder_overflow_possible ||
+      warnings.reference_loss_ambiguous || warnings.unwritten_table_entries) {
+    fail("link_flush stimulus outside what the model can predict");
+  }
+  CheckOptions options;
+  options.require_clean_model = false;
+  options.latency_target = false;
+  options.counters = false;
+  bench.check(options);
+
+  // the discarded singles are accepted on the link and lost there, and nowhere else
+  fc::Counters expected = bench.model->counters();
+  expected.link_singles[flushed] += flushed_count;
+  expected.link_loss[flushed] += flushed_count;
+  bench.snapshot_counters();
+  std::string report = fc::compare_counters(expected, bench.last_global, bench.last_link_singles,
+                                            bench.last_link_loss);
+  if (!report.empty()) {
+    std::fprintf(stderr, "%s", report.c_str());
+    fail("counters after the flush: " + report.substr(0, 200));
+  }
+  // dead, pile-up and energy-window singles passed the link and are counted as accepted
+  size_t passed = 0;
+  for (const auto& single : bench.model->singles()) {
+    passed += single.link == flushed &&
+              (single.fate == fc::Fate::kKept || single.fate == fc::Fate::kDead ||
+               single.fate == fc::Fate::kPileup || single.fate == fc::Fate::kEnergyWindow);
+  }
+  expect_equal(bench.last_link_singles[flushed] - flushed_count, passed,
+               "singles of the disabled link that passed to calibration");
+  expect_equal(bench.last_global[fc::kCntLate], 0, "late singles after the stall");
+  return bench.summary + " flushed=" + std::to_string(flushed_count);
+}
+
 }  // namespace
 
 void add_status_tests(std::map<std::string, TestBody>& registry) {
@@ -2093,6 +2230,7 @@ void add_status_tests(std::map<std::string, TestBody>& registry) {
   registry["table_readback"] = test_table_readback;
   registry["list_stall"] = test_list_stall;
   registry["list_flush"] = test_list_flush;
+  registry["link_flush"] = test_link_flush;
   registry["triples"] = test_triples;
   registry["table_active"] = test_table_active;
   registry["table_hot_entry"] = test_table_hot_entry;

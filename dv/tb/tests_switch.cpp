@@ -846,15 +846,17 @@ std::string test_stalled(const TestArgs& args) {
   plans[0].number = 0x2C4;
   plans[0].bank = new_bank;
 
-  // the merge reaches T about one skew after the links send it, so the stall spans that time
+  // the merge reaches T about one skew after the links send it. At 150 Mcps a stall backs up to
+  // calibration in about 1 us, so it starts 800 ns ahead and the queues behind calibration are
+  // nearly full when the switch fires.
   auto& memory = bench.h.memory;
   const double aw_rate = memory.aw_ready_rate, w_rate = memory.w_ready_rate;
-  const int64_t stall_from = plans[0].time + bench.max_skew() - 500 * kNs;
+  const int64_t stall_from = plans[0].time + bench.max_skew() - 800 * kNs;
   const int64_t stall_to = plans[0].time + bench.max_skew() + 3 * kUs;
   bool stalled = false, released = false;
   bool fired_in_stall = false;
   int64_t fired_time = 0;
-  uint64_t stalled_before = 0, responses_in_stall = 0;
+  uint64_t stalled_before = 0;
   bench.h.watchdog_limit = 200000;
   SwitchRun run;
   run.poll_cycles = 16;
@@ -865,7 +867,6 @@ std::string test_stalled(const TestArgs& args) {
       memory.aw_ready_rate = 0;
       memory.w_ready_rate = 0;
       stalled_before = b.h.stalled_beats;
-      responses_in_stall = memory.write_count;
     }
     bool fired = plans[0].armed_cycle && !(read_status(b) & regs::kStatusArmed);
     if (fired && !fired_time) {
@@ -875,7 +876,6 @@ std::string test_stalled(const TestArgs& args) {
     if (stalled && !released) {
       if (now >= stall_to) {
         released = true;
-        responses_in_stall = memory.write_count - responses_in_stall;
         memory.aw_ready_rate = aw_rate;
         memory.w_ready_rate = w_rate;
       }
@@ -906,10 +906,10 @@ std::string test_stalled(const TestArgs& args) {
   }
   check_irq(bench, regs::kIrqSwitchDone, true, "switch done");
   check_irq(bench, regs::kIrqFrameDone, true, "frame done");
-  char text[96];
-  std::snprintf(text, sizeof text, " stalled beats=%llu responses in stall=%llu",
-                static_cast<unsigned long long>(bench.h.stalled_beats - stalled_before),
-                static_cast<unsigned long long>(responses_in_stall));
+  char text[128];
+  std::snprintf(text, sizeof text, " fired %lld ns into the stall, stalled beats=%llu",
+                static_cast<long long>((fired_time - stall_from) / kNs),
+                static_cast<unsigned long long>(bench.h.stalled_beats - stalled_before));
   return summary + text;
 }
 

@@ -856,7 +856,6 @@ std::string test_stalled(const TestArgs& args) {
   bool stalled = false, released = false;
   bool fired_in_stall = false;
   int64_t fired_time = 0;
-  uint64_t stalled_before = 0;
   bench.h.watchdog_limit = 200000;
   SwitchRun run;
   run.poll_cycles = 16;
@@ -866,19 +865,16 @@ std::string test_stalled(const TestArgs& args) {
       stalled = true;
       memory.aw_ready_rate = 0;
       memory.w_ready_rate = 0;
-      stalled_before = b.h.stalled_beats;
     }
     bool fired = plans[0].armed_cycle && !(read_status(b) & regs::kStatusArmed);
     if (fired && !fired_time) {
       fired_time = now;
       fired_in_stall = stalled && !released;
     }
-    if (stalled && !released) {
-      if (now >= stall_to) {
-        released = true;
-        memory.aw_ready_rate = aw_rate;
-        memory.w_ready_rate = w_rate;
-      }
+    if (stalled && !released && now >= stall_to) {
+      released = true;
+      memory.aw_ready_rate = aw_rate;
+      memory.w_ready_rate = w_rate;
     }
   };
   run_switches(bench, plans, run);
@@ -906,11 +902,8 @@ std::string test_stalled(const TestArgs& args) {
   }
   check_irq(bench, regs::kIrqSwitchDone, true, "switch done");
   check_irq(bench, regs::kIrqFrameDone, true, "frame done");
-  char text[128];
-  std::snprintf(text, sizeof text, " fired %lld ns into the stall, stalled beats=%llu",
-                static_cast<long long>((fired_time - stall_from) / kNs),
-                static_cast<unsigned long long>(bench.h.stalled_beats - stalled_before));
-  return summary + text;
+  return summary + " fired " + std::to_string((fired_time - stall_from) / kNs) +
+         " ns into the stall";
 }
 
 // delay going up to 1 us and back down at high rate

@@ -78,17 +78,23 @@ note below the table says otherwise.
 | histogram increments against 300 ns memory latency | 40 M/s with no link stall cycle | 40 M/s, no stall | `make test` (`hist_rate`) |
 | histogram count latency, random scans | max 2094 ns at 1 M/s and 40 M/s | 2.5 us | `make test` (`hist_latency`, seeds 1 and 2) |
 | histogram count latency, worst case built from the design | 2581 ns to the write beat (missed), 2808 ns derived bound | 2.5 us | `make test` (`hist_worst_latency`), `doc/hist.rst` |
-| synthesis, full size, slow corner before placement | SYNTH_FIGURE | no negative slack | `make synth` |
-| layout by unit at 425 MHz, WC and BC corners | PNR_FIGURE | every net routed, no DRC, no negative slack | `make pnr` |
+| synthesis, full size, slow corner before placement | 578,216 cells, 313,172 um2, worst setup slack +16 ps at 2353 ps | no negative slack | `make synth` |
+| layout by unit at 425 MHz, WC and BC corners | `fc_ingress` (5,099 cells) and `fc_coinc_prompt` (3,782 cells): every net routed, no router DRC violation, WC setup +1009 and +602 ps, WC hold +13.6 and +8.3 ps, BC setup +1354 and +853 ps, BC hold +1.9 and +51.6 ps | every net routed, no DRC, no negative slack | `make pnr` |
 | gate-level reset from unknown state, 4-link netlist | every control output known | | `make gls` (Icarus) |
 | histogram cache models | 5.69 M and 3.81 M states, no error | | `make model` |
-| line and branch coverage of `rtl/` | COVERAGE_FIGURE | 90 % | `make coverage` |
+| line and branch coverage of `rtl/` | 96.6 % of lines, 97.9 % of branches; 101 of 109 cover points hit, 8 waived with reasons | 90 % | `make coverage` |
 | formal proofs | 23 of 23 pass: 16 complete proofs, 1 bounded at 24 cycles, 6 cover runs | | `make formal` |
-| mutants | MUTANT_FIGURE | | `make mutants` |
-| CI run on an 8-core machine, clean clone | CI8_FIGURE | 30 min | `.ci/run` (`make ci`) |
+| mutants | 27 killed, 3 proved equivalent, none waived, of 30 | | `make mutants` |
+| CI run on an 8-core machine, clean clone | 39 min 51 s in all (missed), of which mutants 18.7 min; lint, test, elab, formal and coverage about 21 min | 30 min | `.ci/run` (`make ci`) |
 | CI run pinned to 2 cores | 60 min 20 s: lint 38 s, test 26 min, elab 68 s, formal 86 s, coverage 3.5 min, mutants 27 min | under 100 min | `taskset -c 6,7 make ci JOBS=2` |
 
-NOTES_FIGURES
+The full-size cells divide by unit as follows (`make synth`): ingress 169,581 (29 %), registers
+and banks 87,301 (15 %), histogrammer 84,033 (15 %), sorter 76,045 (13 %), merge 66,915 (12 %), LOR
+34,382, calibration 31,263, list mode 19,314, AXI manager 5,969. The worst synthesized path runs
+from the histogrammer's input ready into the count of the LOR stage's histogram queue, with 16 ps
+of slack before placement. Only `fc_ingress` and `fc_coinc_prompt` have been laid out, each alone
+and at full size. The two-core CI figure was measured on an earlier tree, before the last proofs
+(about 9 minutes of serial proof time) and the last tests were added, and has not been taken again.
 
 ## Known issues
 
@@ -114,9 +120,21 @@ reason. A test named here in backquotes does not fail `make test`.
 - Rewriting the active table bank during a scan faster than one entry per 10 cycles delays the
   singles and back-pressures the links. Nothing is lost.
 - The block is not laid out whole. At 2 links it still has about 327,000 cells, because the
-  histogrammer, the register banks and the sorter do not scale with the link count, and they have
-  no reduced-size parameters. `make pnr` lays out only the units under 40,000 cells, and
-  `fc_csr_banks` (53,900 cells) and the histogrammer's top level (46,200) are not laid out.
+  histogrammer, the register banks and the sorter do not scale with the link count, and `fc_cdu`
+  passes no reduced size to them. `make pnr` lays out units one at a time, and only `fc_ingress`
+  and `fc_coinc_prompt` have been run to the end. `fc_coinc_hold` stopped in macro placement
+  (MPL-0003) at 40 percent utilization, and the other units that fit have not been run.
+  `fc_csr_banks` (53,900 cells) and the histogrammer are over 40,000 cells each.
+- The full-size synthesis meets 425 MHz before placement with only 16 ps of setup slack, on the
+  path from the histogrammer's input ready into the LOR stage's histogram queue. Placed timing of
+  that path has not been measured.
 - The gate-level run of a top-level test on the netlist (`make gls`, Verilator) has not finished.
   Verilating the 343,000-cell netlist took over an hour. Only the Icarus reset check has passed.
-- The cover points of the unit testbenches are not collected into the coverage report.
+- `make ci` takes 39 min 51 s on an 8-core machine against the 30-minute aim, and its two-core
+  time has not been measured on this tree (60 min on an earlier one, against the 100-minute limit).
+- The cover points of the unit testbenches are not collected into the coverage report. Six
+  points of the ingress and the sorter are reached only there, and are waived with their counts
+  in `scripts/cover_waivers.txt`.
+- Two cover points of the reorder buffer, a switch token behind a single already released and a
+  token waiting for the offered head, are hit by no test and waived. Both need a switch whose cut
+  falls among more than 16 singles within 8 ns.

@@ -130,7 +130,7 @@ reason. A test named here in backquotes does not fail `make test`.
   that path has not been measured.
 - The gate-level run of a top-level test on the netlist (`make gls`, Verilator) has not finished.
   Verilating the 343,000-cell netlist took over an hour. Only the Icarus reset check has passed.
-- `make ci` takes 39 min 51 s on an 8-core machine against the 30-minute aim, and its two-core
+- The CI run (`make ci`) takes 39 min 51 s on an 8-core machine against the 30-minute aim, and its two-core
   time has not been measured on this tree (60 min on an earlier one, against the 100-minute limit).
 - The cover points of the unit testbenches are not collected into the coverage report. Six
   points of the ingress and the sorter are reached only there, and are waived with their counts

@@ -24,6 +24,7 @@ runs=(
   "listmode:fc_listmode:"
   "calib4:fc_calib:NumLinks=4"
   "lor:fc_lor:"
+  "hist8:fc_hist:Lines=8,MaxFills=4,PendingDepth=8,InputDepth=8"
 )
 selected=${PNR_RUNS:-$(printf '%s\n' "${runs[@]}" | cut -d: -f1)}
 

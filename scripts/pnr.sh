@@ -8,23 +8,23 @@ mkdir -p "$out"
 
 # run name, top module and its parameters; PNR_RUNS picks some of them by name
 runs=(
-  "ingress:fc_ingress:"
   "coinc_hold:fc_coinc_hold:"
-  "coinc_prompt:fc_coinc_prompt:"
-  "axi_mux:fc_axi_mux:"
-  "merge4:fc_merge:NumLinks=4"
   "coinc_former:fc_coinc_former:"
-  "coinc_delayed:fc_coinc_delayed:"
   "coinc_fov:fc_coinc_fov:"
+  "coinc_delayed:fc_coinc_delayed:"
+  "merge4:fc_merge:NumLinks=4"
+  "axi_mux:fc_axi_mux:"
+  "hist_exec:fc_hist_exec:"
   "counters4:fc_csr_counters:NumLinks=4"
   "hist_addr:fc_hist_addr:"
-  "hist_exec:fc_hist_exec:"
-  "coinc_history:fc_coinc_history:"
   "hist_pending:fc_hist_pending:"
+  "coinc_history:fc_coinc_history:"
   "listmode:fc_listmode:"
+  "hist8:fc_hist:Lines=8,MaxFills=4,PendingDepth=8,InputDepth=8"
   "calib4:fc_calib:NumLinks=4"
   "lor:fc_lor:"
-  "hist8:fc_hist:Lines=8,MaxFills=4,PendingDepth=8,InputDepth=8"
+  "ingress:fc_ingress:"
+  "coinc_prompt:fc_coinc_prompt:"
 )
 selected=${PNR_RUNS:-$(printf '%s\n' "${runs[@]}" | cut -d: -f1)}
 

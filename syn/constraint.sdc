@@ -2,12 +2,16 @@
 set clk_period 2353
 create_clock -name core_clock -period $clk_period [get_ports clk_i]
 
-# ports are registered on both sides of the block boundary
+# Ports are registered on both sides of the block boundary, by flops at the end of a clock tree
+# like this block's own. The port delays therefore refer to the clock as it reaches one of the
+# block's flops, so a port that feeds a RAM macro directly is not held to an ideal launch clock.
+set clock_reference [lindex [all_registers -clock_pins] 0]
 set io_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
-set_input_delay -max [expr {$clk_period * 0.30}] -clock core_clock $io_inputs
-set_input_delay -min [expr {$clk_period * 0.05}] -clock core_clock $io_inputs
-set_output_delay -max [expr {$clk_period * 0.30}] -clock core_clock [all_outputs]
-set_output_delay -min [expr {$clk_period * 0.05}] -clock core_clock [all_outputs]
+set io_options [list -clock core_clock -reference_pin $clock_reference]
+set_input_delay -max [expr {$clk_period * 0.30}] {*}$io_options $io_inputs
+set_input_delay -min [expr {$clk_period * 0.05}] {*}$io_options $io_inputs
+set_output_delay -max [expr {$clk_period * 0.30}] {*}$io_options [all_outputs]
+set_output_delay -min [expr {$clk_period * 0.05}] {*}$io_options [all_outputs]
 
 # The block's rst_ni reaches only the reset synchronizer, whose first stage may go metastable,
 # so its paths are cut. A unit laid out alone has no synchronizer, and its rst_ni stands for the

@@ -31,7 +31,17 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
 
-# a unit that is mostly macros leaves the macro placer no valid tiling at 40%
-FC_MACRO_UNITS = fc_coinc_hold fc_coinc_history fc_hist_exec fc_calib
-export CORE_UTILIZATION = $(if $(filter $(FC_TOP),$(FC_MACRO_UNITS)),20,40)
+# A unit that is mostly macros leaves the macro placer no valid tiling at 40 percent. A unit that
+# carries both configuration banks or whole groups on its ports needs a core perimeter of about
+# 0.1 um per pin for pin sites.
+FC_UTIL_fc_coinc_hold = 20
+FC_UTIL_fc_coinc_history = 20
+FC_UTIL_fc_hist_exec = 20
+FC_UTIL_fc_calib = 20
+FC_UTIL_fc_coinc_former = 1
+FC_UTIL_fc_coinc_fov = 1
+FC_UTIL_fc_hist_addr = 3
+FC_UTIL_fc_lor = 10
+FC_UTIL_fc_hist = 10
+export CORE_UTILIZATION = $(or $(FC_UTIL_$(FC_TOP)),40)
 export PLACE_DENSITY = 0.50

@@ -1249,7 +1249,9 @@ std::string test_heartbeat_jump_far(const TestArgs& args) { return run_jump(args
 
 // a burst fills one link's FIFO while the other link is silent, so every cycle is a stall cycle
 // and M runs ahead of every delivered time. When the silent link resumes, its singles below M - S
-// are late although they are within S of the delivered times, and the backlogged link loses none.
+// are late although they are within S of the delivered times. Once the backlogged link catches up
+// with M - S its backlog ends, and any of its queued singles that the stall advance has carried M
+// past are late as well.
 
 std::string test_stall_advance(const TestArgs& args) {
   const int bursting = 0, silent = 16;
@@ -1289,16 +1291,62 @@ std::string test_stall_advance(const TestArgs& args) {
   if (bench.h.stalled_cycles == 0 || bench.model->stall_cycles() == 0) {
     fail("the burst never filled its FIFO");
   }
-  size_t late = 0, within = 0;
+
+  // every single is accepted once at its link
+  std::vector<int> accepted(singles.size(), 0);
+  std::map<int, size_t> sent;
+  for (const auto& beat : bench.h.beat_log) {
+    if (beat.source < 0) continue;
+    accepted[static_cast<size_t>(beat.source)]++;
+    sent[beat.link]++;
+  }
+  if (std::count(accepted.begin(), accepted.end(), 1) != static_cast<long>(singles.size())) {
+    fail("a single was not accepted exactly once");
+  }
+
+  // the model keeps each single or drops it as late, and nothing else
+  std::map<int, size_t> kept, late;
+  size_t within = 0;
   for (const auto& single : bench.model->singles()) {
-    if (single.fate != fc::Fate::kLate) continue;
-    if (single.link == bursting) fail("a single of the backlogged link is late");
-    late++;
-    within += single.skew_valid && single.skew <= kSkewBound;
+    switch (single.fate) {
+      case fc::Fate::kLate:
+        late[single.link]++;
+        within += single.link == silent && single.skew_valid && single.skew <= kSkewBound;
+        break;
+      case fc::Fate::kKept:
+      case fc::Fate::kDead:
+      case fc::Fate::kPileup:
+      case fc::Fate::kEnergyWindow:
+        kept[single.link]++;
+        break;
+      default:
+        fail(std::string("single dropped as ") + fc::fate_name(single.fate));
+    }
+  }
+
+  // The block's link counters must account for every single sent, whatever the model says, so
+  // a single lost without its count fails here even where the model loses it too.
+  for (int index : {bursting, silent}) {
+    const std::string name = index == bursting ? "backlogged link" : "silent link";
+    if (kept[index] + late[index] != sent[index]) fail("the model lost a single of the " + name);
+    if (bench.last_link_singles[index] + bench.last_link_loss[index] != sent[index]) {
+      fail("the " + name + " sent " + std::to_string(sent[index]) + " singles, and " +
+           std::to_string(bench.last_link_singles[index]) + " accepted and " +
+           std::to_string(bench.last_link_loss[index]) + " lost are counted");
+    }
+    if (bench.last_link_singles[index] != kept[index] ||
+        bench.last_link_loss[index] != late[index]) {
+      fail("the " + name + " loses " + std::to_string(bench.last_link_loss[index]) +
+           " singles, the model " + std::to_string(late[index]) + " late");
+    }
+  }
+  if (bench.last_global[regs::kCntLate] != late[bursting] + late[silent]) {
+    fail("COUNT[3] differs from the late singles of the model");
   }
   if (!within) fail("no late single within the bound of the delivered times");
   return summary + " stall cycles=" + std::to_string(bench.model->stall_cycles()) +
-         " late=" + std::to_string(late) + " within the bound=" + std::to_string(within);
+         " late=" + std::to_string(late[silent]) + " within the bound=" + std::to_string(within) +
+         " late on the backlogged link=" + std::to_string(late[bursting]);
 }
 
 // the bursting link of stall_advance leaves tvalid low for one cycle after every release

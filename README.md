@@ -107,10 +107,6 @@ reason. A test named here in backquotes does not fail `make test`.
   isolated event, and more for take-all groups (3325 ns for a group of 8 singles, 4904 ns for 16).
 - `unit_hist_latency`: the histogram unit testbench's check of the same worst case against 2.5 us
   (2598 ns).
-- `stall_advance`: its check that the back-pressured link loses no single predates the rule that
-  ends a backlog once the link has caught up with M - S. On seed 2 the stall advance carries M past
-  the link's queued singles, and 4 of them are dropped as late. The design and the model agree, and
-  the interface page allows these drops.
 - List-mode and histogram latency during an epoch switch at 355 to 374 Mcps reaches 4.7 us and
   5.4 us (`switch_340`), above the 2.5 us target. The cause has not been analysed.
 - With the exact history-loss limit of 448 singles, delayed windows at D = 1 us are lost above
@@ -135,6 +131,3 @@ reason. A test named here in backquotes does not fail `make test`.
 - The cover points of the unit testbenches are not collected into the coverage report. Six
   points of the ingress and the sorter are reached only there, and are waived with their counts
   in `scripts/cover_waivers.txt`.
-- Two cover points of the reorder buffer, a switch token behind a single already released and a
-  token waiting for the offered head, are hit by no test and waived. Both need a switch whose cut
-  falls among more than 16 singles within 8 ns.

@@ -1664,6 +1664,148 @@ std::string test_frame_hist(const TestArgs& args) {
   return summary + text;
 }
 
+// latency bounds under histogram back-pressure
+
+constexpr double kRatedIncrementsPerCycle = 40.0 / 425.0;
+constexpr double kListTargetNs = 2500;
+constexpr double kCountBoundNs = 2808;
+
+struct BacklogResult {
+  double backlog_max_ns = 0;
+  double list_max_ns = 0;
+  double list_bound_ns = 0;
+  double count_max_ns = 0;
+  double count_bound_ns = 0;
+};
+
+// latency of each event against its backlog bound
+BacklogResult check_backlog_bound(Bench& bench) {
+  const fc::Model& model = *bench.model;
+  const auto& events = model.events();
+  std::vector<double> entry(events.size(), -1);
+  std::vector<double> backlog(events.size(), 0);
+  for (size_t index = 0; index < events.size(); index++) {
+    const fc::Event& event = events[index];
+    uint64_t seq =
+        std::max(model.singles()[event.single_a].seq, model.singles()[event.single_b].seq);
+    if (seq < bench.beat_cycles.size()) entry[index] = static_cast<double>(bench.beat_cycles[seq]);
+  }
+
+  std::vector<size_t> order;
+  std::vector<double> ahead;
+  double queued = 0;
+  for (size_t index : model.event_order()) {
+    const fc::Event& event = events[index];
+    if (event.reject != fc::Reject::kNone || entry[index] < 0) continue;
+    order.push_back(index);
+    ahead.push_back(queued);
+    if (event.to_hist) queued++;
+  }
+  // events reach the histogrammer in output order, so event q arrives no later than the
+  // earliest entry among the events from q to p
+  for (size_t p = 0; p < order.size(); p++) {
+    double earliest = entry[order[p]];
+    double worst = 0;
+    for (size_t q = p; q-- > 0;) {
+      earliest = std::min(earliest, entry[order[q]]);
+      double wait = (ahead[p] - ahead[q]) / kRatedIncrementsPerCycle;
+      worst = std::max(worst, wait - (entry[order[p]] - earliest));
+    }
+    backlog[order[p]] = worst;
+  }
+
+  BacklogResult result;
+  auto over = [&](double latency, double bound, size_t index, const char* what) {
+    if (latency <= bound) return;
+    char text[160];
+    std::snprintf(text, sizeof text,
+                  "%s latency %.0f ns of event %zu over its bound of %.0f ns (backlog %.0f ns)",
+                  what, latency, index, bound, cycles_to_ns(backlog[index]));
+    fail(text);
+  };
+  for (double value : backlog) {
+    result.backlog_max_ns = std::max(result.backlog_max_ns, cycles_to_ns(value));
+  }
+
+  // list-mode records, matched to their events by content
+  std::map<uint64_t, std::vector<long>> by_word;
+  const auto& expected = model.records();
+  for (size_t i = 0; i < expected.size(); i++) {
+    if (expected[i].event >= 0) by_word[expected[i].word].push_back(static_cast<long>(i));
+  }
+  std::map<uint64_t, size_t> used;
+  constexpr uint64_t kLapBit = uint64_t{1} << 61;
+  for (const RingRecord& record : bench.reader.records) {
+    auto found = by_word.find(record.data & ~kLapBit);
+    if (found == by_word.end() || record.write_error) continue;
+    size_t& next = used[found->first];
+    if (next >= found->second.size()) continue;
+    size_t index = static_cast<size_t>(expected[found->second[next++]].event);
+    if (entry[index] < 0) continue;
+    double latency = cycles_to_ns(static_cast<double>(record.w_cycle) - entry[index]);
+    double bound = kListTargetNs + cycles_to_ns(backlog[index]);
+    over(latency, bound, index, "list-mode");
+    if (latency > result.list_max_ns) {
+      result.list_max_ns = latency;
+      result.list_bound_ns = bound;
+    }
+  }
+
+  // the k-th increment of a counter is in memory once a write carries the value k
+  std::map<uint64_t, unsigned> increments;
+  for (size_t index : model.event_order()) {
+    const fc::Event& event = events[index];
+    if (event.reject != fc::Reject::kNone || !event.to_hist) continue;
+    unsigned target = ++increments[event.hist_addr];
+    auto writes = bench.h.memory.counter_writes.find(event.hist_addr);
+    if (target > 0xFFFF || entry[index] < 0 || writes == bench.h.memory.counter_writes.end()) {
+      continue;
+    }
+    for (const auto& write : writes->second) {
+      if (write.value < target || static_cast<double>(write.cycle) < entry[index]) continue;
+      double latency = cycles_to_ns(static_cast<double>(write.cycle) - entry[index]);
+      double bound = kCountBoundNs + cycles_to_ns(backlog[index]);
+      over(latency, bound, index, "histogram");
+      if (latency > result.count_max_ns) {
+        result.count_max_ns = latency;
+        result.count_bound_ns = bound;
+      }
+      break;
+    }
+  }
+  return result;
+}
+
+// histogram increments per microsecond of raw time in each epoch, whose ends are given in
+// microseconds after the start
+std::vector<double> increment_rates(Bench& bench, int64_t start,
+                                    const std::vector<double>& ends) {
+  std::vector<double> counts(ends.size(), 0);
+  for (const fc::Event& event : bench.model->events()) {
+    if (event.reject != fc::Reject::kNone || !event.to_hist) continue;
+    uint64_t raw = std::max(bench.model->singles()[event.single_a].raw_time,
+                            bench.model->singles()[event.single_b].raw_time);
+    double offset = static_cast<double>((raw - static_cast<uint64_t>(start)) & kTimeMask) / kUs;
+    size_t epoch = 0;
+    while (epoch + 1 < ends.size() && offset >= ends[epoch]) epoch++;
+    counts[epoch]++;
+  }
+  for (size_t epoch = 0; epoch < ends.size(); epoch++) {
+    counts[epoch] /= ends[epoch] - (epoch ? ends[epoch - 1] : 0);
+  }
+  return counts;
+}
+
+std::string backlog_summary(const BacklogResult& result) {
+  char text[200];
+  std::snprintf(text, sizeof text,
+                " backlog max %.0f ns, list-mode max %.0f ns (bound %.0f ns), histogram max "
+                "%.0f ns (bound %.0f ns)",
+                result.backlog_max_ns, result.list_max_ns, result.list_bound_ns,
+                result.count_max_ns, result.count_bound_ns);
+  return text;
+}
+
 // an epoch switch and a frame switch at 340 Mcps with full skew
 
 std::string test_340(const TestArgs& args) {
@@ -1709,13 +1851,20 @@ std::string test_340(const TestArgs& args) {
   SwitchRun run;
   run_switches(bench, plans, run);
 
-  // prompts are histogrammed above the histogram's design rate, so back-pressure is allowed and
-  // the latency target is not checked here
+  // take-all prompts of the first epoch reach the histogrammer at about 2.6 times its rated rate,
+  // so the sorter is held back and both outputs are checked against the backlog bound
   CheckOptions options;
   options.latency_target = false;
   options.full_skew = true;
   std::string summary = finish(bench, options);
   require_fired(bench);
+  summary += backlog_summary(check_backlog_bound(bench));
+  std::vector<double> rates = increment_rates(bench, start, {5, 12, duration_us});
+  char rate_text[96];
+  std::snprintf(rate_text, sizeof rate_text, ", histogram %.1f, %.1f and %.1f M increments/s",
+                rates[0], rates[1], rates[2]);
+  summary += rate_text;
+
   for (const fc::Single& single : bench.model->singles()) {
     if (single.fate == fc::Fate::kLate || single.fate == fc::Fate::kNoReference) {
       fail("stimulus has a late or unreferenced single");
@@ -1734,6 +1883,88 @@ std::string test_340(const TestArgs& args) {
                 counters[fc::kCntPrompts], counters[fc::kCntDelayeds], counters[fc::kCntHistIncr],
                 counters[fc::kCntRecords]);
   return summary + text;
+}
+
+// the same switches with the histogram kept below its rated increment rate, so that the latency
+// target applies across both switches
+
+std::string test_340_rated(const TestArgs& args) {
+  int links = args.links ? args.links : 32;
+  uint32_t mask = spread_mask(links);
+  Bench bench(args.seed, links);
+  bench.start();
+  const double duration_us = 18;
+  auto singles = bench.generator.generate(scan_config(362, duration_us, mask), 0);
+  if (links == 32 && singles.size() < 340 * duration_us) {
+    fail("scan rate " + std::to_string(singles.size() / duration_us) + " Mcps is below 340");
+  }
+
+  // list mode only in the first epoch, then highest-energy prompts histogrammed with the pairs
+  // of every fourth module rejected, which keeps them under 40 M/s
+  fc::Bank first = hist_bank(0);
+  first.control = 0x300;
+  fc::Bank second = hist_bank(0, fc::kHighestEnergy);
+  second.control = 0x700 | fc::kHighestEnergy;
+  second.window = 320;
+  second.delay = 12800;
+  for (size_t row = 0; row < second.fov.size(); row += 4) second.fov[row] = 0;
+  second.tof_bins = 8;
+  second.tof_recip = 65536 / 50;
+  fc::Bank third = second;
+  third.hist_prompt_base = kPromptBase + kFrameStep;
+  third.hist_delayed_base = kDelayedBase + kFrameStep;
+  configure(bench, first, singles);
+  preload_inactive(bench, moved_table(bench, singles, 0, 12));
+  bench.set_skews(kSkewBound);
+  set_time(bench, 0x0000340340000000LL);
+  bench.set_link_enable(mask);
+  int64_t start = bench.scan_start();
+  shift_times(singles, start);
+  bench.queue(singles);
+
+  std::vector<PlannedSwitch> plans(2);
+  plans[0].time = start + 5 * kUs;
+  plans[0].flags = regs::kArmTableSwap | regs::kArmGate;
+  plans[0].number = 1;
+  plans[0].bank = second;
+  plans[1].time = start + 12 * kUs;
+  plans[1].flags = regs::kArmNewFrame;
+  plans[1].number = 2;
+  plans[1].bank = third;
+  SwitchRun run;
+  run_switches(bench, plans, run);
+
+  CheckOptions options;
+  options.latency_target = false;
+  options.full_skew = true;
+  std::string summary = finish(bench, options);
+  require_fired(bench);
+
+  std::vector<double> rates = increment_rates(bench, start, {5, 12, duration_us});
+  if (rates[0] > 0 || rates[1] > 40 || rates[2] > 40) {
+    char text[120];
+    std::snprintf(text, sizeof text,
+                  "stimulus histograms %.1f, %.1f and %.1f M increments/s, above the rated 40 M/s",
+                  rates[0], rates[1], rates[2]);
+    fail(text);
+  }
+
+  const auto& counters = bench.last_global;
+  for (unsigned index : {regs::kCntLate, regs::kCntReorderDrop, regs::kCntHistoryLost,
+                         regs::kCntRecordsDropped, regs::kCntRecordsLost}) {
+    if (counters[index]) fail("loss counter " + std::to_string(index) + " is not zero");
+  }
+  BacklogResult result = check_backlog_bound(bench);
+  if (result.list_max_ns > kListTargetNs) {
+    char text[96];
+    std::snprintf(text, sizeof text, "list-mode latency %.0f ns over the 2500 ns target",
+                  result.list_max_ns);
+    fail(text);
+  }
+  char text[160];
+  std::snprintf(text, sizeof text, " rate %.0f Mcps, histogram %.1f and %.1f M increments/s",
+                singles.size() / duration_us, rates[1], rates[2]);
+  return summary + backlog_summary(result) + text;
 }
 
 }  // namespace
@@ -1756,6 +1987,7 @@ void add_switch_tests(std::map<std::string, TestBody>& registry) {
   registry["switch_epoch_check"] = test_epoch_check;
   registry["switch_frame_hist"] = test_frame_hist;
   registry["switch_340"] = test_340;
+  registry["switch_340_rated"] = test_340_rated;
   registry["switch_cancel"] = test_cancel;
   registry["switch_cancel_race"] = test_cancel_race;
 }

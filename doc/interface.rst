@@ -860,3 +860,18 @@ interrupt of the switch that closed it is raised, and no line of a closed frame 
 that, so software may clear and reuse the buffer. A failed fill or write-back counts the increments
 it held as lost. Two consecutive frames must use different buffers, because the lines of the old
 frame are invalidated when it closes.
+
+The latency target holds while histogram increments arrive at no more than the rated 40 M/s (R),
+and an epoch or frame switch adds no wait of its own. Faster increments fill the histogrammer's
+input, and the LOR stage then holds back the sorter, so list-mode records wait as well. Number the
+accepted events in output order, and let h(p) be the number of histogram increments among the
+events before event p and e(p) the time at which the later single of event p is accepted on its
+link. Events reach the histogrammer in output order, so event q is offered no later than any event
+behind it would be without back-pressure, and the histogrammer takes at least R increments per
+second while one is waiting. Event p is therefore delayed by at most::
+
+   B(p) = max over q <= p of ( (h(p) - h(q)) / R - (e(p) - min of e(r) for q <= r <= p) )
+
+Its list-mode record is written within S + 500 ns + B(p) of e(p), and its count is in memory
+within the bound for an isolated event in *Fuchu-CDU histogrammer*, section Count latency, plus
+B(p).

@@ -1851,7 +1851,7 @@ std::string test_340(const TestArgs& args) {
   SwitchRun run;
   run_switches(bench, plans, run);
 
-  // take-all prompts of the first epoch reach the histogrammer at about 2.6 times its rated rate,
+  // take-all prompts of the first epoch reach the histogrammer at over twice its rated rate,
   // so the sorter is held back and both outputs are checked against the backlog bound
   CheckOptions options;
   options.latency_target = false;

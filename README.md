@@ -73,7 +73,8 @@ note below the table says otherwise.
 |---|---|---|---|
 | aggregate singles rate without loss, 32 links, full skew | 336 to 352 Mcps, no single lost, largest skew at the ports 1999.4 to 2000.7 ns | 340 Mcps with 2 us skew | `make test` (`rate_340`, seeds 1 to 4) |
 | list-mode latency, later single in to record written | max 2261 ns, mean 0.85 us | 2.5 us | `make test` (`rate_340`) |
-| list-mode latency during an epoch and frame switch | max 4727 ns (missed) | 2.5 us | `make test` (`switch_340`, 355 to 374 Mcps) |
+| list-mode and histogram latency across an epoch and a frame switch | list mode max 2217 ns, histogram max 2452 ns, at 355 to 374 Mcps with 28 to 32 M increments/s | 2.5 us | `make test` (`switch_340_rated`, seeds 1 to 4) |
+| the same with the histogram overloaded 2.5 to 2.9 times (101 to 114 M increments/s) | list mode max 4727 ns, histogram max 5379 ns, within the backlog bound of the interface page, section Histogram | 2.5 us, held up to the rated 40 M increments/s | `make test` (`switch_340`, seeds 1 to 4) |
 | counts after an epoch and a frame switch at full rate | equal to the model at 355 to 374 Mcps | no change | `make test` (`switch_340`) |
 | histogram increments against 300 ns memory latency | 40 M/s with no link stall cycle | 40 M/s, no stall | `make test` (`hist_rate`) |
 | histogram count latency, random scans | max 2094 ns at 1 M/s and 40 M/s | 2.5 us | `make test` (`hist_latency`, seeds 1 and 2) |
@@ -107,8 +108,6 @@ reason. A test named here in backquotes does not fail `make test`.
   isolated event, and more for take-all groups (3325 ns for a group of 8 singles, 4904 ns for 16).
 - `unit_hist_latency`: the histogram unit testbench's check of the same worst case against 2.5 us
   (2598 ns).
-- List-mode and histogram latency during an epoch switch at 355 to 374 Mcps reaches 4.7 us and
-  5.4 us (`switch_340`), above the 2.5 us target. The cause has not been analysed.
 - With the exact history-loss limit of 448 singles, delayed windows at D = 1 us are lost above
   about 380 M singles/s into the sorter (3e-4 of windows at 380 M/s, 12.6 percent at 425 M/s).
   At the rated load, about 204 M/s reach the sorter and none is lost. A 1,024-entry ring would

@@ -1,6 +1,186 @@
 Verification
 ============
 
+The block is checked against one transaction-level reference model (``dv/model``), written from
+this specification without reference to the RTL. In a top-level test every expected record,
+histogram count, counter, interrupt and status bit comes from that model, fed with the beats the
+links accepted in the cycles in which they were accepted. The merge, the coincidence sorter and the
+histogrammer also have unit testbenches with references of their own. The properties that
+simulation reaches least easily are proved with SymbiYosys, the histogram cache protocol and its
+increment pipeline are model-checked in Murphi (*Histogrammer*, section Model checking), and
+one-line mutants show that the tests notice faults.
+
+Top-level tests
+---------------
+
+The top-level testbench (``dv/tb``) is a C++ Verilator harness around ``fc_cdu``, built by
+``dv/tb/build.sh`` with assertions on. Registers start from random values. Every link has its own
+module clock, skew and heartbeats, and holds ``tvalid`` against a low ``tready`` as a module does.
+The memory model answers after 128 cycles (about 300 ns) plus up to 24 cycles of jitter, returns
+responses of different IDs in any order, and drives ``awready``, ``wready`` and ``arready`` at
+random. The scan generator places point and line sources in a cylinder of 64 rings of 512 crystals,
+with blurred 511 keV photopeaks, a 200 ps coincidence timing resolution, scatter tails, randoms
+drawn from the singles rates and a time and energy calibration per crystal. One run is
+``fc_tb +test=<name> +seed=<n>``.
+
+At the end of a test the testbench compares the block with the model as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - result
+     - check
+   * - list-mode ring
+     - every record, under the order rules of *Fuchu-CDU interface*, section List mode
+   * - histogram buffers
+     - every counter the model increments, and no other nonzero counter
+   * - counters
+     - every global and link counter, read through one snapshot
+   * - ``IRQ_RAW`` and ``STATUS``
+     - every bit the model defines
+   * - latency
+     - every record and histogram count within 2.5 us of the beat of its later single, unless the
+       test is built to exceed it
+   * - skew
+     - where the test requires it, the full skew bound seen at the ports and no late single within
+       it
+
+The model flags stimulus whose outcome depends on cycle timing that it does not follow, for example
+a single within 200 ns of the late limit. A test fails on such stimulus unless it allows it for a
+stated reason.
+
+Each line of a list in ``dv/tests/cases`` names a test, a seed and optionally a build configuration
+(``default``, ``nohist``, ``nodelayed`` or ``minimal``). ``make test`` builds each configuration
+that the lists name, runs the model self-test, the unit testbenches and every line, and fails on any
+failure other than a test named in backquotes in the known-issues list (*Fuchu-CDU*, section Known
+issues).
+
+.. list-table::
+   :header-rows: 1
+
+   * - list
+     - contents
+   * - ``regression.list``
+     - scans and rates from the links to list mode, skew, silent, joining and jumping links, reset
+       in mid-traffic
+   * - ``status.list``
+     - drops and their counters, interrupts, registers, table access during traffic, list-mode
+       output under stalls, and the reduced builds
+   * - ``switch.list``
+     - epoch, frame and gate switches, late arming and cancel
+   * - ``hist.list``
+     - histogram totals, in-flight merges, saturation, errors, rate and latency
+   * - ``release.list``
+     - the window range ends, the rated sort rate, and switches in the reduced builds
+
+The tests of ``release.list`` cover requirements that no other top-level test reached.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus and check
+   * - ``window_range``
+     - W of 64 and 512 LSB (1 and 8 ns), each with D equal to W and with a long D (6,400 and 64,000
+       LSB). Prompt pairs are 0, 1, W - 1, W and W + 1 apart, and single probes sit at t0 - D - 1,
+       t0 - D, t0 - D + W - 1 and t0 - D + W before an opener at t0. The model must give three
+       prompt events per case and two delayed events, or one when D equals W, because the pair
+       exactly W apart then forms a delayed event.
+   * - ``rate_380``
+     - 380 Mcps over 32 links with the full 2 us skew, list mode only. No single is late or dropped,
+       and every record meets the latency target.
+   * - ``epoch_switch``
+     - the table-swap, frame and gate switch of ``regression.list`` in the ``nohist``,
+       ``nodelayed`` and ``minimal`` builds
+
+Unit testbenches
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - testbench
+     - described in
+   * - links and merge
+     - ``dv/unit/merge``
+     - *Ingress and merge*, section Unit testbench
+   * - coincidence sorter
+     - ``dv/unit/coinc``
+     - *Coincidence sorter*, section Checks
+   * - histogrammer
+     - ``dv/unit/hist``, ``dv/unit/hist_latency``
+     - *Histogrammer*, section Unit testbench
+
+Each script builds its own Verilator harness with assertions on and runs fixed seeds. They run as
+entries of ``make test``.
+
+Release
+-------
+
+The release is verified by the runs below on the release tree. ``make ci`` runs the first six.
+
+.. list-table::
+   :header-rows: 1
+
+   * - method
+     - target
+     - result
+   * - Verilator ``-Wall`` and slang on the four build configurations
+     - ``make lint``
+     - @FIGURE lint@
+   * - Yosys elaboration of the four configurations
+     - ``make elab``
+     - @FIGURE elab@
+   * - model self-test, unit testbenches and top-level lists
+     - ``make test``
+     - @FIGURE test_passed@ of @FIGURE test_runs@ runs pass, @FIGURE test_known@ fail as known
+       issues
+   * - SymbiYosys proofs
+     - ``make formal``
+     - @FIGURE formal@
+   * - line, branch and cover-point coverage
+     - ``make coverage``
+     - @FIGURE coverage@
+   * - one-line mutants
+     - ``make mutants``
+     - @FIGURE mutants@
+   * - Murphi models of the histogram cache
+     - ``make model``
+     - @FIGURE model@
+   * - full-size synthesis and timing before placement
+     - ``make synth``
+     - @FIGURE synth@
+   * - gate-level simulation
+     - ``make gls``
+     - @FIGURE gls@
+   * - layout by unit at the WC and BC corners
+     - ``make pnr``
+     - @FIGURE pnr@
+
+The following were not run for the release.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - reason
+   * - layout of the whole block
+     - At 2 links the block still has about 327,000 cells, because the histogrammer, the register
+       banks and the sorter do not scale with the link count. The flow is limited to about 40,000
+       cells.
+   * - layout of ``fc_csr_banks`` and of the full-size histogrammer
+     - Each is over 40,000 cells. The histogrammer is laid out at 8 lines, 4 fills and 8 pending
+       writes instead.
+   * - placed timing of the worst synthesized path
+     - The path runs from the histogrammer's input ready into the LOR stage's histogram queue,
+       across units that are laid out separately.
+   * - cover points of the unit testbenches in ``make coverage``
+     - They are read from the unit builds instead, and the points reached only there are waived
+       with their counts.
+   * - ``make ci`` on two cores
+     - It was last timed on an earlier tree.
+
 Mutant analysis
 ---------------
 

@@ -1355,6 +1355,7 @@ std::string test_backlog_bubble(const TestArgs& args) {
 __attribute__((weak)) void add_switch_tests(std::map<std::string, TestBody>& registry);
 __attribute__((weak)) void add_hist_tests(std::map<std::string, TestBody>& registry);
 __attribute__((weak)) void add_status_tests(std::map<std::string, TestBody>& registry);
+__attribute__((weak)) void add_release_tests(std::map<std::string, TestBody>& registry);
 
 const std::map<std::string, TestBody>& test_registry() {
   static std::map<std::string, TestBody> tests = {
@@ -1386,7 +1387,7 @@ const std::map<std::string, TestBody>& test_registry() {
   };
   static bool added = false;
   if (!added) {
-    for (auto add : {add_switch_tests, add_hist_tests, add_status_tests}) {
+    for (auto add : {add_switch_tests, add_hist_tests, add_status_tests, add_release_tests}) {
       if (add) add(tests);
     }
     added = true;

@@ -88,7 +88,8 @@ The tests of ``release.list`` cover requirements that no other top-level test re
        exactly W apart then forms a delayed event.
    * - ``rate_380``
      - 380 Mcps over 32 links with the full 2 us skew, list mode only. No single is late or dropped,
-       and every record meets the latency target.
+       and every record meets the latency target. The peak output of the merge, of calibration and
+       of list mode over 1,000-cycle windows is reported.
    * - ``epoch_switch``
      - the table-swap, frame and gate switch of ``regression.list`` in the ``nohist``,
        ``nodelayed`` and ``minimal`` builds

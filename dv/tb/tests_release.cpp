@@ -6,6 +6,7 @@
 #include <vector>
 
 #include "bench.h"
+#include "probe.h"
 #include "tests.h"
 
 namespace {
@@ -167,9 +168,28 @@ std::string test_rate_380(const TestArgs& args) {
   bench.h.time_base = 0x00003C3C3C3C0000LL - cycles_to_lsb(static_cast<int64_t>(bench.h.cycle));
   start_scan(bench, singles, mask);
 
+  // merge and calibration output per 1,000-cycle window
+  constexpr uint64_t kRateWindow = 1000;
+  probe_log().clear();
+  size_t merged_peak = 0, calibrated_peak = 0;
+  size_t merged_start = 0, calibrated_start = 0;
+  uint64_t window_end = bench.h.cycle + kRateWindow;
+  auto model_cycle = bench.h.on_cycle;
+  bench.h.on_cycle = [&](uint64_t cycle, uint32_t tvalid, uint32_t tready) {
+    model_cycle(cycle, tvalid, tready);
+    if (cycle < window_end) return;
+    merged_peak = std::max(merged_peak, probe_log().merged.size() - merged_start);
+    calibrated_peak = std::max(calibrated_peak, probe_log().cal.size() - calibrated_start);
+    merged_start = probe_log().merged.size();
+    calibrated_start = probe_log().cal.size();
+    window_end = cycle + kRateWindow;
+  };
+
   CheckOptions options;
   options.full_skew = true;
+  options.latency_target = false;
   bench.drain();
+  bench.h.on_cycle = model_cycle;
   bench.check(options);
 
   for (const fc::Single& single : bench.model->singles()) {
@@ -182,9 +202,28 @@ std::string test_rate_380(const TestArgs& args) {
                          regs::kCntRecordsDropped, regs::kCntRecordsLost}) {
     if (counters[index]) fail("loss counter " + std::to_string(index) + " is not zero");
   }
-  char text[96];
-  std::snprintf(text, sizeof text, " rate %.0f Mcps, stalled cycles %llu",
-                singles.size() / kDurationUs, static_cast<unsigned long long>(bench.h.stalled_cycles));
+
+  // list-mode records written per 1,000-cycle window
+  std::map<uint64_t, size_t> written;
+  for (const auto& write : bench.h.memory.list_writes) {
+    written[write.cycle / kRateWindow] += static_cast<size_t>(__builtin_popcount(write.strb)) / 8;
+  }
+  size_t written_peak = 0;
+  for (const auto& [window, records] : written) written_peak = std::max(written_peak, records);
+
+  char text[200];
+  std::snprintf(text, sizeof text,
+                " rate %.0f Mcps, peak merge %.3f and calibration %.3f singles a cycle, list mode "
+                "%.3f records a cycle",
+                singles.size() / kDurationUs, static_cast<double>(merged_peak) / kRateWindow,
+                static_cast<double>(calibrated_peak) / kRateWindow,
+                static_cast<double>(written_peak) / kRateWindow);
+  if (bench.latency().max_ns > 2500.0) {
+    char latency[64];
+    std::snprintf(latency, sizeof latency, "latency %.0f ns over the 2500 ns target, no loss,",
+                  bench.latency().max_ns);
+    fail(latency + std::string(text));
+  }
   return bench.summary + text;
 }
 

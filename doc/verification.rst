@@ -40,7 +40,7 @@ At the end of a test the testbench compares the block with the model as follows.
      - every bit the model defines
    * - latency
      - every record and histogram count within 2.5 us of the beat of its later single, unless the
-       test is built to exceed it
+       test turns the check off for a stated reason
    * - skew
      - where the test requires it, the full skew bound seen at the ports and no late single within
        it

@@ -168,8 +168,8 @@ The following were not run for the release.
      - reason
    * - layout of the whole block
      - At 2 links the block still has about 327,000 cells, because the histogrammer, the register
-       banks and the sorter do not scale with the link count. The flow is limited to about 40,000
-       cells.
+       banks and the sorter do not scale with the link count. A design past 40,000 cells is laid
+       out by unit or at reduced size.
    * - layout of ``fc_csr_banks`` and of the full-size histogrammer
      - Each is over 40,000 cells. The histogrammer is laid out at 8 lines, 4 fills and 8 pending
        writes instead.

@@ -102,6 +102,10 @@ and at full size. The two-core CI figure was measured on an earlier tree, before
 Each entry is a failing test, a missed target, a weakness or a feature not yet built, with its
 reason. A test named here in backquotes does not fail `make test`.
 
+- `rate_380`: at 368 to 385 Mcps over 32 links with the full skew, a 4 ns take-all window and both
+  list-mode kinds on, no single is lost but list-mode latency reaches 3.2 to 4.8 us against 2.5 us.
+  The scan produces more list-mode records than the 32 writes in flight carry (about 0.93 records
+  per cycle with full beats at a 300 ns memory latency).
 - `hist_worst_latency`: the histogram count latency target is missed. The merge wait (S + 64 ns)
   and one 300 ns memory latency leave about 84 ns for the rest of the path, and an increment queued
   behind 24 fill returns takes longer. The bound derived in `doc/hist.rst` is 2808 ns for an

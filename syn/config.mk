@@ -27,14 +27,19 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = 5 5
+
+# Overflow left by global routing around the register file macros is handed to the detailed
+# router, whose DRC count decides the run.
+export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose \
+  -allow_congestion
 export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
 
 # A unit that is mostly macros leaves the macro placer no valid tiling at 40 percent. A unit that
 # carries both configuration banks or whole groups on its ports needs a core perimeter of about
 # 0.1 um per pin for pin sites.
-FC_UTIL_fc_coinc_hold = 20
+FC_UTIL_fc_coinc_hold = 15
 FC_UTIL_fc_coinc_history = 20
 FC_UTIL_fc_hist_exec = 20
 FC_UTIL_fc_calib = 20

@@ -14,6 +14,23 @@ set_false_path -to [get_pins -hierarchical */SETN]
 # placement, so its paths are left to the placed timing
 set_false_path -from [get_cells -hierarchical *rst_sync*]
 
+# the reset net has no buffer tree before placement, and its slew (9.5 ns at full size) still passes
+# through the false paths above into the ready it gates, so the driver of the widest net behind the
+# synchronizer is given the library limit of 320 ps that placement enforces on every net
+set sync_outputs [get_pins -of_objects [get_cells -hierarchical *rst_sync*] -filter "direction==output"]
+set sync_loads [get_pins -of_objects [get_nets -of_objects $sync_outputs] -filter "direction==input"]
+set reset_driver {}
+set reset_fanout 0
+foreach pin [get_pins -of_objects [get_cells -of_objects $sync_loads] -filter "direction==output"] {
+  set fanout [llength [get_pins -of_objects [get_nets -of_objects $pin]]]
+  if {$fanout > $reset_fanout} {
+    set reset_driver $pin
+    set reset_fanout $fanout
+  }
+}
+if {$reset_fanout < 1000} { error "no reset net driver found behind the synchronizer" }
+set_assigned_transition 320 $reset_driver
+
 puts "== area"
 report_design_area
 puts "== cells"

@@ -1404,6 +1404,7 @@ __attribute__((weak)) void add_switch_tests(std::map<std::string, TestBody>& reg
 __attribute__((weak)) void add_hist_tests(std::map<std::string, TestBody>& registry);
 __attribute__((weak)) void add_status_tests(std::map<std::string, TestBody>& registry);
 __attribute__((weak)) void add_reorder_tests(std::map<std::string, TestBody>& registry);
+__attribute__((weak)) void add_stress_tests(std::map<std::string, TestBody>& registry);
 
 const std::map<std::string, TestBody>& test_registry() {
   static std::map<std::string, TestBody> tests = {
@@ -1435,7 +1436,8 @@ const std::map<std::string, TestBody>& test_registry() {
   };
   static bool added = false;
   if (!added) {
-    for (auto add : {add_switch_tests, add_hist_tests, add_status_tests, add_reorder_tests}) {
+    for (auto add : {add_switch_tests, add_hist_tests, add_status_tests, add_reorder_tests,
+                      add_stress_tests}) {
       if (add) add(tests);
     }
     added = true;

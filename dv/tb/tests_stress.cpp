@@ -1,0 +1,437 @@
+#include <algorithm>
+#include <cstdio>
+#include <map>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "bench.h"
+#include "tests.h"
+
+namespace {
+
+constexpr uint64_t kRingBase = 0x0010000000ull;
+constexpr uint64_t kPromptBase = 0x0100000000ull;
+constexpr uint64_t kDelayedBase = 0x0200000000ull;
+constexpr uint64_t kFrameStep = 0x10000000ull;
+constexpr int64_t kNs = kLsbPerNs;
+constexpr int64_t kUs = 1000 * kNs;
+
+using Random = std::mt19937_64;
+
+int64_t uniform(Random& rng, int64_t low, int64_t high) {
+  return std::uniform_int_distribution<int64_t>(low, high)(rng);
+}
+
+double uniform_real(Random& rng, double low, double high) {
+  return std::uniform_real_distribution<double>(low, high)(rng);
+}
+
+bool chance(Random& rng, double probability) {
+  return std::bernoulli_distribution(probability)(rng);
+}
+
+std::vector<Source> phantom(Random& rng) {
+  std::vector<Source> sources;
+  for (int i = 0; i < 2; i++) {
+    Source point;
+    point.x0 = uniform_real(rng, -15, 15);
+    point.y0 = uniform_real(rng, -15, 15);
+    point.z0 = uniform_real(rng, -5, 5);
+    sources.push_back(point);
+  }
+  Source line;
+  line.line = true;
+  line.x0 = -12;
+  line.y0 = uniform_real(rng, -10, 10);
+  line.z0 = -4;
+  line.x1 = 14;
+  line.y1 = uniform_real(rng, -10, 10);
+  line.z1 = 4;
+  sources.push_back(line);
+  return sources;
+}
+
+// window, delay, policy and outputs of one epoch, with the buffers of its frame
+fc::Bank random_bank(Random& rng, unsigned frame) {
+  fc::Bank bank;
+  bank.window = static_cast<uint32_t>(uniform(rng, 64, 512));
+  bank.delay = static_cast<uint32_t>(uniform(rng, 3200, 32000));
+  bank.radial = chance(rng, 0.5) ? 256 : 128;
+  uint32_t outputs = static_cast<uint32_t>(uniform(rng, 1, 15)) << 8;
+  bank.control = outputs | static_cast<uint32_t>(uniform(rng, 0, 2));
+  if (chance(rng, 0.2)) bank.control |= regs::kControlPileupReject;
+  bank.tof_bins = static_cast<uint32_t>(uniform(rng, 1, 16));
+  bank.tof_half = 200;
+  bank.tof_recip = 65536 / 25;
+  bank.hist_prompt_base = kPromptBase + frame * kFrameStep;
+  bank.hist_delayed_base = kDelayedBase + frame * kFrameStep;
+  bank.stride_radial = 16;
+  bank.stride_view = 256 * 16;
+  bank.stride_plane = 256 * 256 * 16;
+  return bank;
+}
+
+uint64_t moved_entry(ScanGenerator& generator, uint32_t crystal, Random& rng, int time_step) {
+  CalibrationEntry entry = generator.calibration(crystal);
+  int step = static_cast<int>(uniform(rng, -time_step, time_step));
+  entry.time_offset = std::clamp(entry.time_offset + step, -250, 250);
+  entry.energy_offset += static_cast<int>(uniform(rng, -12, 12));
+  return entry.encode();
+}
+
+// model calls made while a cancel near the firing is pending, replayed onto the copy taken
+// before the arm when the cancel is accepted
+struct ModelCall {
+  bool beat;
+  uint64_t cycle;
+  uint32_t tvalid;
+  uint32_t tready;
+  int link;
+  uint64_t data;
+};
+
+enum class SwitchKind { kNormal, kLate, kCancelEarly, kCancelNear };
+
+const char* kind_name(SwitchKind kind) {
+  switch (kind) {
+    case SwitchKind::kNormal:
+      return "switch";
+    case SwitchKind::kLate:
+      return "late arm";
+    case SwitchKind::kCancelEarly:
+      return "early cancel";
+    case SwitchKind::kCancelNear:
+      return "cancel near firing";
+  }
+  return "";
+}
+
+std::string test_stress_mix(const TestArgs& args) {
+  Bench bench(args.seed, 32);
+  Random rng(args.seed * 0x9E3779B97F4A7C15ull + 17);
+  bench.start();
+  auto& generator = bench.generator;
+  auto& memory = bench.h.memory;
+
+  // scan and links
+  uint32_t mask = 0;
+  int link_count = static_cast<int>(uniform(rng, 16, 32));
+  std::vector<int> order(32);
+  for (int i = 0; i < 32; i++) order[i] = i;
+  std::shuffle(order.begin(), order.end(), rng);
+  for (int i = 0; i < link_count; i++) mask |= 1u << order[i];
+
+  ScanConfig config;
+  config.rate_mcps = uniform_real(rng, 80, 340) * link_count / 32;
+  config.duration_us = 28;
+  config.sources = phantom(rng);
+  config.link_mask = mask;
+  if (chance(rng, 0.5)) {
+    config.hot_link = order[0];
+    config.hot_rate_mcps = uniform_real(rng, 10, 25);
+  }
+  auto singles = generator.generate(config, 0);
+
+  // memory and ring
+  memory.aw_ready_rate = uniform_real(rng, 0.3, 1.0);
+  memory.w_ready_rate = uniform_real(rng, 0.3, 1.0);
+  memory.ar_ready_rate = uniform_real(rng, 0.3, 1.0);
+  memory.latency = static_cast<unsigned>(uniform(rng, 32, 300));
+  memory.response_jitter = static_cast<unsigned>(uniform(rng, 0, 64));
+  const uint32_t ring_size = 4096u << uniform(rng, 0, 2);
+  bench.poll_interval = static_cast<uint64_t>(uniform(rng, 64, 512));
+
+  // both table banks hold every crystal of the scan, so any table swap finds its entries
+  unsigned frame = 0;
+  fc::Bank current = random_bank(rng, frame);
+  bench.set_globals(128000, 64, 43);
+  bench.write_active_bank(current);
+  bench.load_table(singles, true);
+  bench.load_table(singles, false);
+  bench.setup_ring(kRingBase, ring_size);
+  bench.apb.write(regs::kIrqEnable, 0xFF);
+
+  const int64_t spread = uniform(rng, 500, 1900) * kNs;
+  bench.set_skews(spread);
+  for (int i = 0; i < 32; i++) {
+    LinkDriver& link = bench.h.links[i];
+    link.heartbeat_min = uniform(rng, 8, 20) * kNs;
+    link.heartbeat_max = uniform(rng, 24, 56) * kNs;
+  }
+  bench.set_link_enable(mask);
+  const int64_t start = bench.scan_start();
+  for (auto& single : singles) {
+    single.raw_time += start;
+    single.true_time += start;
+  }
+  const int64_t end = start + static_cast<int64_t>(config.duration_us * kUs);
+
+  // one link falls silent for longer than the skew bound, so its backlog comes late
+  const int silent = order[static_cast<size_t>(uniform(rng, 1, link_count - 1))];
+  LinkDriver& silent_link = bench.h.links[silent];
+  silent_link.silent_from = start + uniform(rng, 3, 20) * kUs - silent_link.skew;
+  silent_link.silent_until = silent_link.silent_from + uniform(rng, 2200, 4000) * kNs;
+
+  std::map<uint32_t, std::vector<int64_t>> crystal_times;
+  for (const auto& single : singles) crystal_times[single.crystal()].push_back(single.raw_time);
+  std::vector<uint32_t> crystals;
+  for (auto& [crystal, times] : crystal_times) {
+    std::sort(times.begin(), times.end());
+    crystals.push_back(crystal);
+  }
+  auto any_crystal = [&]() {
+    int64_t last = static_cast<int64_t>(crystals.size()) - 1;
+    return crystals[static_cast<size_t>(uniform(rng, 0, last))];
+  };
+  bench.queue(singles);
+
+  // write-channel stalls of up to 1.4 us at random times
+  const double aw_rate = memory.aw_ready_rate, w_rate = memory.w_ready_rate;
+  uint64_t stall_until = 0;
+  size_t stalls = 0;
+  auto step = [&]() {
+    bench.run(16);
+    if (bench.h.cycle >= stall_until && chance(rng, 0.002)) {
+      stall_until = bench.h.cycle + static_cast<uint64_t>(uniform(rng, 50, 600));
+      stalls++;
+    }
+    bool hold = bench.h.cycle < stall_until;
+    memory.aw_ready_rate = hold ? 0 : aw_rate;
+    memory.w_ready_rate = hold ? 0 : w_rate;
+  };
+  auto run_to = [&](int64_t time) {
+    while (bench.h.now_time() < time) step();
+  };
+  auto busy = [&]() { return (bench.apb.read(regs::kStatus) & regs::kStatusBusy) != 0; };
+
+  // recording of model calls for a cancel that may lose against the firing
+  bool recording = false;
+  std::vector<ModelCall> calls;
+  auto base_beat = bench.h.on_beat;
+  auto base_cycle = bench.h.on_cycle;
+  bench.h.on_beat = [&](const AcceptedBeat& beat) {
+    base_beat(beat);
+    if (recording) calls.push_back({true, 0, 0, 0, beat.link, beat.data});
+  };
+  bench.h.on_cycle = [&](uint64_t cycle, uint32_t tvalid, uint32_t tready) {
+    base_cycle(cycle, tvalid, tready);
+    if (recording) calls.push_back({false, cycle, tvalid, tready, 0, 0});
+  };
+
+  std::vector<std::vector<uint32_t>> snapshots;
+  std::map<std::string, size_t> tally;
+  std::vector<bool> expect_late;
+  size_t active_writes = 0, drops = 0;
+  uint32_t number = 0x100;
+  int64_t next_slot = start + uniform(rng, 1, 3) * kUs;
+
+  while (next_slot < end - 5 * kUs) {
+    run_to(next_slot);
+    while (busy()) {
+      if (bench.h.now_time() > next_slot + 40 * kUs) fail("a switch was not done within 40 us");
+      step();
+    }
+
+    // counters mid-scan
+    if (chance(rng, 0.5)) snapshots.push_back(bench.snapshot_counters());
+
+    // the active bank window is closed during traffic
+    bench.apb.write_refused(regs::kActiveBank + regs::kBankWindow, 300);
+
+    // a few active table entries of crystals with no single in flight
+    if (chance(rng, 0.6)) {
+      const int64_t now = bench.h.now_time();
+      std::vector<std::pair<uint32_t, uint64_t>> entries;
+      for (int tries = 0; tries < 200 && entries.size() < 8; tries++) {
+        uint32_t crystal = any_crystal();
+        const auto& times = crystal_times[crystal];
+        auto near = std::lower_bound(times.begin(), times.end(), now - bench.max_skew() - 10 * kUs);
+        if (near != times.end() && *near < now + 4 * kUs) continue;
+        if (std::any_of(entries.begin(), entries.end(),
+                        [&](const auto& entry) { return entry.first == crystal; }))
+          continue;
+        entries.push_back({crystal, moved_entry(generator, crystal, rng, 0)});
+      }
+      std::sort(entries.begin(), entries.end());
+      for (const auto& entry : entries) {
+        bench.apb.load_table(true, {entry});
+        bench.model->set_table(fc::kActive, entry.first, entry.second);
+      }
+      active_writes += entries.size();
+    }
+
+    // a link drops out and rejoins
+    if (chance(rng, 0.4)) {
+      int link = order[static_cast<size_t>(uniform(rng, 1, link_count - 1))];
+      if (link != silent) {
+        bench.set_link_enable(mask & ~(1u << link));
+        run_to(bench.h.now_time() + uniform(rng, 300, 2500) * kNs);
+        bench.set_link_enable(mask);
+        drops++;
+      }
+    }
+
+    // next epoch in the shadow bank, and for a swap some inactive table entries
+    SwitchKind kind = SwitchKind::kNormal;
+    int64_t pick = uniform(rng, 0, 9);
+    if (pick == 7) kind = SwitchKind::kLate;
+    if (pick == 8) kind = SwitchKind::kCancelEarly;
+    if (pick == 9) kind = SwitchKind::kCancelNear;
+    uint32_t flags = 0;
+    if (chance(rng, 0.6)) flags |= regs::kArmTableSwap;
+    if (chance(rng, 0.5)) flags |= regs::kArmNewFrame;
+    if (chance(rng, 0.5)) flags |= regs::kArmGate;
+    fc::Bank next = random_bank(rng, frame + ((flags & regs::kArmNewFrame) ? 1 : 0));
+    bench.write_shadow_bank(next);
+    if (flags & regs::kArmTableSwap) {
+      std::vector<std::pair<uint32_t, uint64_t>> entries;
+      for (int i = 0; i < 40; i++) {
+        uint32_t crystal = any_crystal();
+        entries.push_back({crystal, moved_entry(generator, crystal, rng, 30)});
+      }
+      std::sort(entries.begin(), entries.end());
+      entries.erase(std::unique(entries.begin(), entries.end(),
+                                [](const auto& a, const auto& b) { return a.first == b.first; }),
+                    entries.end());
+      bench.apb.load_table(false, entries);
+      for (const auto& [crystal, entry] : entries) {
+        bench.model->set_table(fc::kShadow, crystal, entry);
+      }
+    }
+
+    // the merge watermark trails the common time by about the largest skew
+    const int64_t watermark = bench.h.now_time() - bench.max_skew();
+    int64_t time = watermark + uniform(rng, 1000, 4000) * kNs;
+    if (kind == SwitchKind::kLate) time = watermark - uniform(rng, 500, 3000) * kNs;
+    const uint64_t wrapped = static_cast<uint64_t>(time) & kTimeMask;
+    number++;
+    tally[kind_name(kind)]++;
+
+    if (kind == SwitchKind::kCancelEarly) {
+      bench.apb.arm_switch(wrapped, flags, number);
+      run_to(bench.h.now_time() + uniform(rng, 0, 400) * kNs);
+      if (bench.apb.transfer(true, regs::kSwitchCancel, 1).error) {
+        fail("cancel of switch " + std::to_string(number) + " well before its T was refused");
+      }
+      next_slot = bench.h.now_time() + uniform(rng, 1, 3) * kUs;
+      continue;
+    }
+
+    if (kind == SwitchKind::kCancelNear) {
+      fc::Model before = *bench.model;
+      calls.clear();
+      recording = true;
+      bench.arm_switch(wrapped, flags, number);
+      expect_late.push_back(false);
+      run_to(time + bench.max_skew() + uniform(rng, -150, 150) * kNs);
+      bool refused = bench.apb.transfer(true, regs::kSwitchCancel, 1).error;
+      recording = false;
+      if (!refused) {
+        *bench.model = before;
+        for (const ModelCall& call : calls) {
+          if (call.beat) {
+            bench.model->beat(call.link, call.data);
+          } else {
+            bench.model->cycle(call.cycle, call.tvalid, call.tready);
+          }
+        }
+        expect_late.pop_back();
+        tally["cancel accepted"]++;
+        next_slot = bench.h.now_time() + uniform(rng, 1, 3) * kUs;
+        continue;
+      }
+      tally["cancel refused"]++;
+    } else {
+      bench.arm_switch(wrapped, flags, number);
+      expect_late.push_back(kind == SwitchKind::kLate);
+    }
+
+    // a late switch fires at once with a cut that the block picks and the model takes
+    if (kind == SwitchKind::kLate) {
+      for (int poll = 0; poll < 64 && (bench.apb.read(regs::kStatus) & regs::kStatusArmed);
+           poll++) {
+      }
+      uint64_t cut = bench.apb.read(regs::kCutTimeLo) |
+                     (static_cast<uint64_t>(bench.apb.read(regs::kCutTimeHi) & 0xFFFF) << 32);
+      int64_t lead = static_cast<int64_t>((cut - wrapped) & kTimeMask);
+      if (lead <= 0 || lead > 8 * kUs) {
+        fail("late cut of switch " + std::to_string(number) + " is not shortly after its T");
+      }
+      bench.model->set_late_cut(expect_late.size() - 1, cut);
+    }
+
+    current = next;
+    if (flags & regs::kArmNewFrame) frame++;
+    next_slot = std::max(time + bench.max_skew(), bench.h.now_time()) +
+                uniform(rng, 500, 2500) * kNs;
+  }
+
+  bench.h.on_beat = base_beat;
+  bench.h.on_cycle = base_cycle;
+  memory.aw_ready_rate = aw_rate;
+  memory.w_ready_rate = w_rate;
+  bench.drain();
+  while (busy()) {
+    if (bench.h.now_time() > end + bench.max_skew() + 40 * kUs) {
+      fail("the last switch never finished");
+    }
+    step();
+  }
+  bench.model->finish();
+
+  // only the lateness of singles near the floor may be left to cycle timing
+  // A single whose raw time equals a late cut can take either tag when another single of that
+  // time went ahead of it, so one such single per late arm is let through.
+  const fc::Warnings& warnings = bench.model->warnings();
+  size_t late_arms = std::count(expect_late.begin(), expect_late.end(), true);
+  if (warnings.epoch_ambiguous > late_arms || warnings.reorder_overflow_possible ||
+      warnings.reference_loss_ambiguous || warnings.unwritten_table_entries ||
+      warnings.late_arm_ambiguous || warnings.history_near_limit) {
+    fail("stimulus outside what the model can predict");
+  }
+  CheckOptions options;
+  options.require_clean_model = false;
+  options.latency_target = false;
+  bench.check(options);
+
+  // every switch the block kept fired, late exactly where it was armed late
+  const auto& switches = bench.model->switches();
+  if (switches.size() != expect_late.size()) fail("model holds a different number of switches");
+  for (size_t k = 0; k < switches.size(); k++) {
+    if (!switches[k].fired) fail("switch " + std::to_string(k) + " never fired in the model");
+    if (switches[k].late != expect_late[k]) {
+      fail("switch " + std::to_string(k) + (expect_late[k] ? " was not late" : " was late"));
+    }
+  }
+
+  // counters never fall between snapshots
+  snapshots.push_back(bench.last_global);
+  for (size_t i = 1; i < snapshots.size(); i++) {
+    for (size_t c = 0; c < snapshots[i].size(); c++) {
+      if (snapshots[i][c] < snapshots[i - 1][c]) {
+        fail("COUNT[" + std::to_string(c) + "] fell between snapshots " + std::to_string(i - 1) +
+             " and " + std::to_string(i));
+      }
+    }
+  }
+  if (bench.reader.records.size() * 8 <= ring_size) fail("list mode never wrapped the ring");
+
+  size_t late = 0;
+  for (const auto& single : bench.model->singles()) late += single.fate == fc::Fate::kLate;
+  char text[200];
+  std::snprintf(text, sizeof text,
+                " rate=%.0f links=%d switches=%zu active writes=%zu drops=%zu stalls=%zu late=%zu "
+                "ring=%u",
+                config.rate_mcps, link_count, switches.size(), active_writes, drops, stalls, late,
+                ring_size);
+  std::string summary = bench.summary + text;
+  for (const auto& [name, count] : tally) summary += " " + name + "=" + std::to_string(count);
+  return summary;
+}
+
+}  // namespace
+
+void add_stress_tests(std::map<std::string, TestBody>& registry) {
+  registry["stress_mix"] = test_stress_mix;
+}

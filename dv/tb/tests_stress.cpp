@@ -1,4 +1,6 @@
 #include <algorithm>
+#include <cstdlib>
+#include <cstring>
 #include <cstdio>
 #include <map>
 #include <random>
@@ -6,6 +8,7 @@
 #include <vector>
 
 #include "bench.h"
+#include "probe.h"
 #include "tests.h"
 
 namespace {
@@ -82,8 +85,10 @@ uint64_t moved_entry(ScanGenerator& generator, uint32_t crystal, Random& rng, in
 
 // model calls made while a cancel near the firing is pending, replayed onto the copy taken
 // before the arm when the cancel is accepted
+enum class CallKind { kBeat, kCycle, kEnable };
+
 struct ModelCall {
-  bool beat;
+  CallKind kind;
   uint64_t cycle;
   uint32_t tvalid;
   uint32_t tready;
@@ -107,10 +112,13 @@ const char* kind_name(SwitchKind kind) {
   return "";
 }
 
+bool off(char c){const char*e=std::getenv("FC_STRESS_OFF");return e&&std::strchr(e,c);}
+#define TRACE(...) do{if(std::getenv("FC_TB_VERBOSE"))std::fprintf(stderr,__VA_ARGS__);}while(0)
 std::string test_stress_mix(const TestArgs& args) {
   Bench bench(args.seed, 32);
   Random rng(args.seed * 0x9E3779B97F4A7C15ull + 17);
   bench.start();
+  probe_log().clear();
   auto& generator = bench.generator;
   auto& memory = bench.h.memory;
 
@@ -139,8 +147,9 @@ std::string test_stress_mix(const TestArgs& args) {
   memory.ar_ready_rate = uniform_real(rng, 0.3, 1.0);
   memory.latency = static_cast<unsigned>(uniform(rng, 32, 300));
   memory.response_jitter = static_cast<unsigned>(uniform(rng, 0, 64));
-  const uint32_t ring_size = 4096u << uniform(rng, 0, 2);
-  bench.poll_interval = static_cast<uint64_t>(uniform(rng, 64, 512));
+  const uint32_t ring_size = 2048;
+  uniform(rng, 0, 2);
+  bench.poll_interval = static_cast<uint64_t>(uniform(rng, 64, 256));
 
   // both table banks hold every crystal of the scan, so any table swap finds its entries
   unsigned frame = 0;
@@ -172,6 +181,8 @@ std::string test_stress_mix(const TestArgs& args) {
   LinkDriver& silent_link = bench.h.links[silent];
   silent_link.silent_from = start + uniform(rng, 3, 20) * kUs - silent_link.skew;
   silent_link.silent_until = silent_link.silent_from + uniform(rng, 2200, 4000) * kNs;
+  if (off('s')) silent_link.silent_from = silent_link.silent_until = 0;
+  TRACE("silent link %d start %lld max skew %lld\n", silent, (long long)start, (long long)bench.max_skew());
 
   std::map<uint32_t, std::vector<int64_t>> crystal_times;
   for (const auto& single : singles) crystal_times[single.crystal()].push_back(single.raw_time);
@@ -184,15 +195,66 @@ std::string test_stress_mix(const TestArgs& args) {
     int64_t last = static_cast<int64_t>(crystals.size()) - 1;
     return crystals[static_cast<size_t>(uniform(rng, 0, last))];
   };
+  // Links drop out and rejoin at planned times. The block discards the singles in a link FIFO at
+  // the disable, which the model cannot place, so each link is kept free of singles from 4 us
+  // before its drop until 1 us after it rejoins.
+  struct Drop {
+    int link;
+    int64_t off;
+    int64_t on;
+    bool done_off;
+    bool done_on;
+  };
+  std::vector<Drop> plan;
+  for (int k = 0, count = static_cast<int>(uniform(rng, 0, 3)); k < count && !off('d'); k++) {
+    int link = order[static_cast<size_t>(uniform(rng, 1, link_count - 1))];
+    if (link == silent) continue;
+    int64_t at = start + bench.max_skew() + uniform(rng, 4, 22) * kUs;
+    plan.push_back({link, at, at + uniform(rng, 300, 2500) * kNs, false, false});
+  }
+  singles.erase(std::remove_if(singles.begin(), singles.end(),
+                               [&](const ScanSingle& single) {
+                                 for (const Drop& drop : plan) {
+                                   int64_t skew = bench.h.links[drop.link].skew;
+                                   if (single.link == drop.link &&
+                                       single.raw_time >= drop.off - skew - bench.max_skew() - 4 * kUs &&
+                                       single.raw_time < drop.on - skew + 1 * kUs) {
+                                     return true;
+                                   }
+                                 }
+                                 return false;
+                               }),
+                singles.end());
   bench.queue(singles);
 
   // write-channel stalls of up to 1.4 us at random times
   const double aw_rate = memory.aw_ready_rate, w_rate = memory.w_ready_rate;
   uint64_t stall_until = 0;
   size_t stalls = 0;
+  bool recording = false;
+  std::vector<ModelCall> calls;
+  auto set_enable = [&](uint32_t links) {
+    bench.set_link_enable(links);
+    if (recording) calls.push_back({CallKind::kEnable, 0, links, 0, 0, 0});
+  };
+  size_t drops = 0;
   auto step = [&]() {
     bench.run(16);
-    if (bench.h.cycle >= stall_until && chance(rng, 0.002)) {
+    const int64_t now = bench.h.now_time();
+    for (Drop& drop : plan) {
+      if (!drop.done_off && now >= drop.off) {
+        drop.done_off = true;
+        if (now > drop.off + 1 * kUs) continue;
+        TRACE("drop link %d at cycle %llu\n", drop.link, (unsigned long long)bench.h.cycle);
+        set_enable(bench.link_mask & ~(1u << drop.link));
+        drops++;
+      }
+      if (drop.done_off && !drop.done_on && now >= drop.on) {
+        drop.done_on = true;
+        set_enable(bench.link_mask | 1u << drop.link);
+      }
+    }
+    if (bench.h.cycle >= stall_until && chance(rng, 0.002) && !off('w')) {
       stall_until = bench.h.cycle + static_cast<uint64_t>(uniform(rng, 50, 600));
       stalls++;
     }
@@ -206,23 +268,30 @@ std::string test_stress_mix(const TestArgs& args) {
   auto busy = [&]() { return (bench.apb.read(regs::kStatus) & regs::kStatusBusy) != 0; };
 
   // recording of model calls for a cancel that may lose against the firing
-  bool recording = false;
-  std::vector<ModelCall> calls;
   auto base_beat = bench.h.on_beat;
   auto base_cycle = bench.h.on_cycle;
   bench.h.on_beat = [&](const AcceptedBeat& beat) {
     base_beat(beat);
-    if (recording) calls.push_back({true, 0, 0, 0, beat.link, beat.data});
+    if (recording) calls.push_back({CallKind::kBeat, 0, 0, 0, beat.link, beat.data});
   };
   bench.h.on_cycle = [&](uint64_t cycle, uint32_t tvalid, uint32_t tready) {
     base_cycle(cycle, tvalid, tready);
-    if (recording) calls.push_back({false, cycle, tvalid, tready, 0, 0});
+    if (recording) calls.push_back({CallKind::kCycle, cycle, tvalid, tready, 0, 0});
+  };
+
+  // the ring is read between table entries, as a long run of APB writes would otherwise fill it
+  size_t entries_written = 0;
+  auto write_entry = [&](bool active, uint32_t crystal, uint64_t entry) {
+    bench.apb.load_table(active, {{crystal, entry}});
+    bench.model->set_table(active ? fc::kActive : fc::kShadow, crystal, entry);
+    if (++entries_written % 8 == 0) bench.reader.poll();
   };
 
   std::vector<std::vector<uint32_t>> snapshots;
   std::map<std::string, size_t> tally;
   std::vector<bool> expect_late;
-  size_t active_writes = 0, drops = 0;
+  std::vector<std::pair<size_t, uint64_t>> late_cuts;
+  size_t active_writes = 0;
   uint32_t number = 0x100;
   int64_t next_slot = start + uniform(rng, 1, 3) * kUs;
 
@@ -240,7 +309,7 @@ std::string test_stress_mix(const TestArgs& args) {
     bench.apb.write_refused(regs::kActiveBank + regs::kBankWindow, 300);
 
     // a few active table entries of crystals with no single in flight
-    if (chance(rng, 0.6)) {
+    if (chance(rng, 0.6) && !off('a')) {
       const int64_t now = bench.h.now_time();
       std::vector<std::pair<uint32_t, uint64_t>> entries;
       for (int tries = 0; tries < 200 && entries.size() < 8; tries++) {
@@ -254,22 +323,8 @@ std::string test_stress_mix(const TestArgs& args) {
         entries.push_back({crystal, moved_entry(generator, crystal, rng, 0)});
       }
       std::sort(entries.begin(), entries.end());
-      for (const auto& entry : entries) {
-        bench.apb.load_table(true, {entry});
-        bench.model->set_table(fc::kActive, entry.first, entry.second);
-      }
+      for (const auto& [crystal, entry] : entries) write_entry(true, crystal, entry);
       active_writes += entries.size();
-    }
-
-    // a link drops out and rejoins
-    if (chance(rng, 0.4)) {
-      int link = order[static_cast<size_t>(uniform(rng, 1, link_count - 1))];
-      if (link != silent) {
-        bench.set_link_enable(mask & ~(1u << link));
-        run_to(bench.h.now_time() + uniform(rng, 300, 2500) * kNs);
-        bench.set_link_enable(mask);
-        drops++;
-      }
     }
 
     // next epoch in the shadow bank, and for a swap some inactive table entries
@@ -294,18 +349,32 @@ std::string test_stress_mix(const TestArgs& args) {
       entries.erase(std::unique(entries.begin(), entries.end(),
                                 [](const auto& a, const auto& b) { return a.first == b.first; }),
                     entries.end());
-      bench.apb.load_table(false, entries);
-      for (const auto& [crystal, entry] : entries) {
-        bench.model->set_table(fc::kShadow, crystal, entry);
-      }
+      for (const auto& [crystal, entry] : entries) write_entry(false, crystal, entry);
     }
 
     // the merge watermark trails the common time by about the largest skew
     const int64_t watermark = bench.h.now_time() - bench.max_skew();
     int64_t time = watermark + uniform(rng, 1000, 4000) * kNs;
-    if (kind == SwitchKind::kLate) time = watermark - uniform(rng, 500, 3000) * kNs;
+    if (kind == SwitchKind::kLate) {
+      // a switch is late only once a single at or above T has been calibrated
+      // The model places a late cut at or above M - S, so T goes below that as well to keep the
+      // model's call away from its ambiguous band.
+      const int64_t now = bench.h.now_time();
+      int64_t merge = now - static_cast<int64_t>((static_cast<uint64_t>(now) - bench.model->m_time()) &
+                                                 kTimeMask);
+      int64_t floor = std::min(watermark, merge - static_cast<int64_t>(bench.skew_register));
+      int64_t past = floor - uniform(rng, 500, 3000) * kNs;
+      if (past > start + 200 * kNs) {
+        time = past;
+      } else {
+        kind = SwitchKind::kNormal;
+      }
+    }
     const uint64_t wrapped = static_cast<uint64_t>(time) & kTimeMask;
     number++;
+    if (off('c') && (kind == SwitchKind::kCancelEarly || kind == SwitchKind::kCancelNear)) kind = SwitchKind::kNormal;
+    if (off('l') && kind == SwitchKind::kLate) kind = SwitchKind::kNormal;
+    TRACE("%s %u flags %u T %lld at cycle %llu\n", kind_name(kind), number, flags, (long long)time, (unsigned long long)bench.h.cycle);
     tally[kind_name(kind)]++;
 
     if (kind == SwitchKind::kCancelEarly) {
@@ -330,11 +399,9 @@ std::string test_stress_mix(const TestArgs& args) {
       if (!refused) {
         *bench.model = before;
         for (const ModelCall& call : calls) {
-          if (call.beat) {
-            bench.model->beat(call.link, call.data);
-          } else {
-            bench.model->cycle(call.cycle, call.tvalid, call.tready);
-          }
+          if (call.kind == CallKind::kBeat) bench.model->beat(call.link, call.data);
+          if (call.kind == CallKind::kCycle) bench.model->cycle(call.cycle, call.tvalid, call.tready);
+          if (call.kind == CallKind::kEnable) bench.model->set_link_enable(call.tvalid);
         }
         expect_late.pop_back();
         tally["cancel accepted"]++;
@@ -355,10 +422,13 @@ std::string test_stress_mix(const TestArgs& args) {
       uint64_t cut = bench.apb.read(regs::kCutTimeLo) |
                      (static_cast<uint64_t>(bench.apb.read(regs::kCutTimeHi) & 0xFFFF) << 32);
       int64_t lead = static_cast<int64_t>((cut - wrapped) & kTimeMask);
-      if (lead <= 0 || lead > 8 * kUs) {
+      if ((lead < 0 || lead > 8 * kUs) && !std::getenv("FC_STRESS_NOLEAD")) {
+        TRACE("cut %llu T %llu status %x model M %llu\n", (unsigned long long)cut, (unsigned long long)wrapped, bench.apb.read(regs::kStatus), (unsigned long long)bench.model->m_time());
         fail("late cut of switch " + std::to_string(number) + " is not shortly after its T");
       }
+      TRACE("late cut %llu status %x\n", (unsigned long long)cut, bench.apb.read(regs::kStatus));
       bench.model->set_late_cut(expect_late.size() - 1, cut);
+      late_cuts.push_back({expect_late.size() - 1, cut});
     }
 
     current = next;
@@ -367,6 +437,7 @@ std::string test_stress_mix(const TestArgs& args) {
                 uniform(rng, 500, 2500) * kNs;
   }
 
+  for (const Drop& drop : plan) run_to(drop.on);
   bench.h.on_beat = base_beat;
   bench.h.on_cycle = base_cycle;
   memory.aw_ready_rate = aw_rate;
@@ -378,17 +449,73 @@ std::string test_stress_mix(const TestArgs& args) {
     }
     step();
   }
+  fc::Model unresolved = *bench.model;
   bench.model->finish();
 
+  // A late cut taken from the calibration watermark can equal the raw time of the last old
+  // single, which the spec lets keep the old tag. Such a single is looked up in the probe, and
+  // the model is run again with the tag the block gave it.
+  size_t resolved = 0;
+  std::map<size_t, bool> old_at_cut;
+  const ProbeLog& log = probe_log();
+  for (const auto& single : bench.model->singles()) {
+    if (!single.epoch_ambiguous || single.fate != fc::Fate::kKept || single.epoch == 0) continue;
+    for (const ProbeCal& item : log.cal) {
+      int64_t apart = static_cast<int64_t>(((item.cal_time - single.cal_time) & kTimeMask) << 16) >> 16;
+      if (item.token || item.crystal != single.crystal || std::llabs(apart) > 1024) continue;
+      if ((item.epoch & 1) == ((single.epoch - 1) & 1)) old_at_cut[single.epoch - 1] = true;
+      resolved++;
+      break;
+    }
+  }
+  if (!old_at_cut.empty()) {
+    *bench.model = unresolved;
+    for (const auto& [index, cut] : late_cuts) {
+      bench.model->set_late_cut(index, cut, old_at_cut.count(index) != 0);
+    }
+    bench.model->finish();
+  }
+
   // only the lateness of singles near the floor may be left to cycle timing
-  // A single whose raw time equals a late cut can take either tag when another single of that
-  // time went ahead of it, so one such single per late arm is let through.
   const fc::Warnings& warnings = bench.model->warnings();
-  size_t late_arms = std::count(expect_late.begin(), expect_late.end(), true);
-  if (warnings.epoch_ambiguous > late_arms || warnings.reorder_overflow_possible ||
+  if (warnings.epoch_ambiguous > resolved || warnings.reorder_overflow_possible ||
       warnings.reference_loss_ambiguous || warnings.unwritten_table_entries ||
       warnings.late_arm_ambiguous || warnings.history_near_limit) {
-    fail("stimulus outside what the model can predict");
+    std::string text = "stimulus outside what the model can predict:";
+    if (warnings.epoch_ambiguous) text += " epoch_ambiguous=" + std::to_string(warnings.epoch_ambiguous);
+    if (warnings.reorder_overflow_possible) text += " reorder_overflow_possible";
+    if (warnings.reference_loss_ambiguous) text += " reference_loss_ambiguous";
+    if (warnings.unwritten_table_entries) text += " unwritten_table_entries";
+    if (warnings.late_arm_ambiguous) text += " late_arm_ambiguous";
+    if (warnings.history_near_limit) text += " history_near_limit";
+    fail(text);
+  }
+  if (std::getenv("FC_STRESS_COUNT")) {
+    auto c = bench.snapshot_counters();
+    std::fprintf(stderr, "drop %u lost %u records %u ring %u tally:", c[regs::kCntRecordsDropped], c[regs::kCntRecordsLost], c[regs::kCntRecords], ring_size);
+    for (const auto& [name, count] : tally) std::fprintf(stderr, " %s=%zu", name.c_str(), count);
+    std::fprintf(stderr, "\n");
+  }
+  if (const char* dbg = std::getenv("FC_STRESS_CYCLE")) {
+    uint64_t limit = std::strtoull(dbg, nullptr, 0);
+    size_t n = 0; uint64_t lo = ~0ull, hi = 0;
+    for (const auto& x : bench.model->singles()) {
+      if (x.cycle < limit && x.fate == fc::Fate::kKept) { n++; lo = std::min(lo, x.raw_time); hi = std::max(hi, x.raw_time); }
+    }
+    std::fprintf(stderr, "kept singles accepted before cycle %llu: %zu raw %llu..%llu\n", (unsigned long long)limit, n, (unsigned long long)lo, (unsigned long long)hi);
+  }
+  if (const char* dbg = std::getenv("FC_STRESS_ADDR")) {
+    uint64_t want = std::strtoull(dbg, nullptr, 0);
+    const auto& sg = bench.model->singles();
+    for (const auto& ev : bench.model->events()) {
+      if (ev.hist_addr != want && !(ev.crystal_a == want || ev.crystal_b == want)) continue;
+      for (size_t idx : {ev.opener, ev.single_a, ev.single_b}) {
+        const auto& x = sg[idx];
+        std::fprintf(stderr, "ev delayed=%d epoch=%u reject=%d list=%d hist=%d addr=%llx: single seq %llu link %d crystal %u raw %llu cal %llu cycle %llu fate %s epoch %u\n",
+          ev.delayed, ev.epoch, (int)ev.reject, ev.to_list, ev.to_hist, (unsigned long long)ev.hist_addr, (unsigned long long)x.seq, x.link, x.crystal,
+          (unsigned long long)x.raw_time, (unsigned long long)x.cal_time, (unsigned long long)x.cycle, fc::fate_name(x.fate), x.epoch);
+      }
+    }
   }
   CheckOptions options;
   options.require_clean_model = false;

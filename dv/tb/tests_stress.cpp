@@ -1,6 +1,4 @@
 #include <algorithm>
-#include <cstdlib>
-#include <cstring>
 #include <cstdio>
 #include <map>
 #include <random>
@@ -28,6 +26,10 @@ int64_t uniform(Random& rng, int64_t low, int64_t high) {
 
 double uniform_real(Random& rng, double low, double high) {
   return std::uniform_real_distribution<double>(low, high)(rng);
+}
+
+int64_t difference(uint64_t a, uint64_t b) {
+  return static_cast<int64_t>(((a - b) & kTimeMask) << 16) >> 16;
 }
 
 bool chance(Random& rng, double probability) {
@@ -112,8 +114,6 @@ const char* kind_name(SwitchKind kind) {
   return "";
 }
 
-bool off(char c){const char*e=std::getenv("FC_STRESS_OFF");return e&&std::strchr(e,c);}
-#define TRACE(...) do{if(std::getenv("FC_TB_VERBOSE"))std::fprintf(stderr,__VA_ARGS__);}while(0)
 std::string test_stress_mix(const TestArgs& args) {
   Bench bench(args.seed, 32);
   Random rng(args.seed * 0x9E3779B97F4A7C15ull + 17);
@@ -132,7 +132,7 @@ std::string test_stress_mix(const TestArgs& args) {
 
   ScanConfig config;
   config.rate_mcps = uniform_real(rng, 80, 340) * link_count / 32;
-  config.duration_us = 28;
+  config.duration_us = 60;
   config.sources = phantom(rng);
   config.link_mask = mask;
   if (chance(rng, 0.5)) {
@@ -148,7 +148,6 @@ std::string test_stress_mix(const TestArgs& args) {
   memory.latency = static_cast<unsigned>(uniform(rng, 32, 300));
   memory.response_jitter = static_cast<unsigned>(uniform(rng, 0, 64));
   const uint32_t ring_size = 2048;
-  uniform(rng, 0, 2);
   bench.poll_interval = static_cast<uint64_t>(uniform(rng, 64, 256));
 
   // both table banks hold every crystal of the scan, so any table swap finds its entries
@@ -179,10 +178,8 @@ std::string test_stress_mix(const TestArgs& args) {
   // one link falls silent for longer than the skew bound, so its backlog comes late
   const int silent = order[static_cast<size_t>(uniform(rng, 1, link_count - 1))];
   LinkDriver& silent_link = bench.h.links[silent];
-  silent_link.silent_from = start + uniform(rng, 3, 20) * kUs - silent_link.skew;
+  silent_link.silent_from = start + uniform(rng, 3, 50) * kUs - silent_link.skew;
   silent_link.silent_until = silent_link.silent_from + uniform(rng, 2200, 4000) * kNs;
-  if (off('s')) silent_link.silent_from = silent_link.silent_until = 0;
-  TRACE("silent link %d start %lld max skew %lld\n", silent, (long long)start, (long long)bench.max_skew());
 
   std::map<uint32_t, std::vector<int64_t>> crystal_times;
   for (const auto& single : singles) crystal_times[single.crystal()].push_back(single.raw_time);
@@ -195,6 +192,7 @@ std::string test_stress_mix(const TestArgs& args) {
     int64_t last = static_cast<int64_t>(crystals.size()) - 1;
     return crystals[static_cast<size_t>(uniform(rng, 0, last))];
   };
+
   // Links drop out and rejoin at planned times. The block discards the singles in a link FIFO at
   // the disable, which the model cannot place, so each link is kept free of singles from 4 us
   // before its drop until 1 us after it rejoins.
@@ -206,25 +204,24 @@ std::string test_stress_mix(const TestArgs& args) {
     bool done_on;
   };
   std::vector<Drop> plan;
-  for (int k = 0, count = static_cast<int>(uniform(rng, 0, 3)); k < count && !off('d'); k++) {
+  for (int k = 0, count = static_cast<int>(uniform(rng, 1, 5)); k < count; k++) {
     int link = order[static_cast<size_t>(uniform(rng, 1, link_count - 1))];
     if (link == silent) continue;
-    int64_t at = start + bench.max_skew() + uniform(rng, 4, 22) * kUs;
+    int64_t at = start + bench.max_skew() + uniform(rng, 4, 52) * kUs;
     plan.push_back({link, at, at + uniform(rng, 300, 2500) * kNs, false, false});
   }
-  singles.erase(std::remove_if(singles.begin(), singles.end(),
-                               [&](const ScanSingle& single) {
-                                 for (const Drop& drop : plan) {
-                                   int64_t skew = bench.h.links[drop.link].skew;
-                                   if (single.link == drop.link &&
-                                       single.raw_time >= drop.off - skew - bench.max_skew() - 4 * kUs &&
-                                       single.raw_time < drop.on - skew + 1 * kUs) {
-                                     return true;
-                                   }
-                                 }
-                                 return false;
-                               }),
-                singles.end());
+  auto quiet = [&](const ScanSingle& single) {
+    for (const Drop& drop : plan) {
+      int64_t skew = bench.h.links[drop.link].skew;
+      int64_t from = drop.off - skew - bench.max_skew() - 4 * kUs;
+      if (single.link == drop.link && single.raw_time >= from &&
+          single.raw_time < drop.on - skew + 1 * kUs) {
+        return true;
+      }
+    }
+    return false;
+  };
+  singles.erase(std::remove_if(singles.begin(), singles.end(), quiet), singles.end());
   bench.queue(singles);
 
   // write-channel stalls of up to 1.4 us at random times
@@ -245,7 +242,6 @@ std::string test_stress_mix(const TestArgs& args) {
       if (!drop.done_off && now >= drop.off) {
         drop.done_off = true;
         if (now > drop.off + 1 * kUs) continue;
-        TRACE("drop link %d at cycle %llu\n", drop.link, (unsigned long long)bench.h.cycle);
         set_enable(bench.link_mask & ~(1u << drop.link));
         drops++;
       }
@@ -254,7 +250,7 @@ std::string test_stress_mix(const TestArgs& args) {
         set_enable(bench.link_mask | 1u << drop.link);
       }
     }
-    if (bench.h.cycle >= stall_until && chance(rng, 0.002) && !off('w')) {
+    if (bench.h.cycle >= stall_until && chance(rng, 0.002)) {
       stall_until = bench.h.cycle + static_cast<uint64_t>(uniform(rng, 50, 600));
       stalls++;
     }
@@ -309,13 +305,14 @@ std::string test_stress_mix(const TestArgs& args) {
     bench.apb.write_refused(regs::kActiveBank + regs::kBankWindow, 300);
 
     // a few active table entries of crystals with no single in flight
-    if (chance(rng, 0.6) && !off('a')) {
+    if (chance(rng, 0.6)) {
       const int64_t now = bench.h.now_time();
       std::vector<std::pair<uint32_t, uint64_t>> entries;
       for (int tries = 0; tries < 200 && entries.size() < 8; tries++) {
         uint32_t crystal = any_crystal();
         const auto& times = crystal_times[crystal];
-        auto near = std::lower_bound(times.begin(), times.end(), now - bench.max_skew() - 10 * kUs);
+        int64_t from = now - bench.max_skew() - 10 * kUs;
+        auto near = std::lower_bound(times.begin(), times.end(), from);
         if (near != times.end() && *near < now + 4 * kUs) continue;
         if (std::any_of(entries.begin(), entries.end(),
                         [&](const auto& entry) { return entry.first == crystal; }))
@@ -356,12 +353,11 @@ std::string test_stress_mix(const TestArgs& args) {
     const int64_t watermark = bench.h.now_time() - bench.max_skew();
     int64_t time = watermark + uniform(rng, 1000, 4000) * kNs;
     if (kind == SwitchKind::kLate) {
-      // a switch is late only once a single at or above T has been calibrated
-      // The model places a late cut at or above M - S, so T goes below that as well to keep the
-      // model's call away from its ambiguous band.
+      // A switch is late only once a single at or above T has been calibrated, and the model
+      // places a late cut at or above M - S. T goes below both, clear of the model's ambiguous
+      // band, and after the first single of the scan.
       const int64_t now = bench.h.now_time();
-      int64_t merge = now - static_cast<int64_t>((static_cast<uint64_t>(now) - bench.model->m_time()) &
-                                                 kTimeMask);
+      int64_t merge = now + difference(bench.model->m_time(), static_cast<uint64_t>(now));
       int64_t floor = std::min(watermark, merge - static_cast<int64_t>(bench.skew_register));
       int64_t past = floor - uniform(rng, 500, 3000) * kNs;
       if (past > start + 200 * kNs) {
@@ -372,9 +368,6 @@ std::string test_stress_mix(const TestArgs& args) {
     }
     const uint64_t wrapped = static_cast<uint64_t>(time) & kTimeMask;
     number++;
-    if (off('c') && (kind == SwitchKind::kCancelEarly || kind == SwitchKind::kCancelNear)) kind = SwitchKind::kNormal;
-    if (off('l') && kind == SwitchKind::kLate) kind = SwitchKind::kNormal;
-    TRACE("%s %u flags %u T %lld at cycle %llu\n", kind_name(kind), number, flags, (long long)time, (unsigned long long)bench.h.cycle);
     tally[kind_name(kind)]++;
 
     if (kind == SwitchKind::kCancelEarly) {
@@ -400,7 +393,9 @@ std::string test_stress_mix(const TestArgs& args) {
         *bench.model = before;
         for (const ModelCall& call : calls) {
           if (call.kind == CallKind::kBeat) bench.model->beat(call.link, call.data);
-          if (call.kind == CallKind::kCycle) bench.model->cycle(call.cycle, call.tvalid, call.tready);
+          if (call.kind == CallKind::kCycle) {
+            bench.model->cycle(call.cycle, call.tvalid, call.tready);
+          }
           if (call.kind == CallKind::kEnable) bench.model->set_link_enable(call.tvalid);
         }
         expect_late.pop_back();
@@ -421,12 +416,10 @@ std::string test_stress_mix(const TestArgs& args) {
       }
       uint64_t cut = bench.apb.read(regs::kCutTimeLo) |
                      (static_cast<uint64_t>(bench.apb.read(regs::kCutTimeHi) & 0xFFFF) << 32);
-      int64_t lead = static_cast<int64_t>((cut - wrapped) & kTimeMask);
-      if ((lead < 0 || lead > 8 * kUs) && !std::getenv("FC_STRESS_NOLEAD")) {
-        TRACE("cut %llu T %llu status %x model M %llu\n", (unsigned long long)cut, (unsigned long long)wrapped, bench.apb.read(regs::kStatus), (unsigned long long)bench.model->m_time());
+      int64_t lead = difference(cut, wrapped);
+      if (lead < 0 || lead > 8 * kUs) {
         fail("late cut of switch " + std::to_string(number) + " is not shortly after its T");
       }
-      TRACE("late cut %llu status %x\n", (unsigned long long)cut, bench.apb.read(regs::kStatus));
       bench.model->set_late_cut(expect_late.size() - 1, cut);
       late_cuts.push_back({expect_late.size() - 1, cut});
     }
@@ -459,14 +452,20 @@ std::string test_stress_mix(const TestArgs& args) {
   std::map<size_t, bool> old_at_cut;
   const ProbeLog& log = probe_log();
   for (const auto& single : bench.model->singles()) {
-    if (!single.epoch_ambiguous || single.fate != fc::Fate::kKept || single.epoch == 0) continue;
+    if (!single.epoch_ambiguous || single.epoch == 0) continue;
+    bool found = false;
     for (const ProbeCal& item : log.cal) {
-      int64_t apart = static_cast<int64_t>(((item.cal_time - single.cal_time) & kTimeMask) << 16) >> 16;
+      int64_t apart = difference(item.cal_time, single.cal_time);
       if (item.token || item.crystal != single.crystal || std::llabs(apart) > 1024) continue;
       if ((item.epoch & 1) == ((single.epoch - 1) & 1)) old_at_cut[single.epoch - 1] = true;
-      resolved++;
+      found = true;
       break;
     }
+
+    // a single that calibration rejected is not in the probe, and the block rejected it too
+    bool rejected = single.fate == fc::Fate::kEnergyWindow || single.fate == fc::Fate::kDead ||
+                    single.fate == fc::Fate::kPileup;
+    resolved += found || rejected;
   }
   if (!old_at_cut.empty()) {
     *bench.model = unresolved;
@@ -482,40 +481,13 @@ std::string test_stress_mix(const TestArgs& args) {
       warnings.reference_loss_ambiguous || warnings.unwritten_table_entries ||
       warnings.late_arm_ambiguous || warnings.history_near_limit) {
     std::string text = "stimulus outside what the model can predict:";
-    if (warnings.epoch_ambiguous) text += " epoch_ambiguous=" + std::to_string(warnings.epoch_ambiguous);
+    if (warnings.epoch_ambiguous) text += " epoch_ambiguous";
     if (warnings.reorder_overflow_possible) text += " reorder_overflow_possible";
     if (warnings.reference_loss_ambiguous) text += " reference_loss_ambiguous";
     if (warnings.unwritten_table_entries) text += " unwritten_table_entries";
     if (warnings.late_arm_ambiguous) text += " late_arm_ambiguous";
     if (warnings.history_near_limit) text += " history_near_limit";
     fail(text);
-  }
-  if (std::getenv("FC_STRESS_COUNT")) {
-    auto c = bench.snapshot_counters();
-    std::fprintf(stderr, "drop %u lost %u records %u ring %u tally:", c[regs::kCntRecordsDropped], c[regs::kCntRecordsLost], c[regs::kCntRecords], ring_size);
-    for (const auto& [name, count] : tally) std::fprintf(stderr, " %s=%zu", name.c_str(), count);
-    std::fprintf(stderr, "\n");
-  }
-  if (const char* dbg = std::getenv("FC_STRESS_CYCLE")) {
-    uint64_t limit = std::strtoull(dbg, nullptr, 0);
-    size_t n = 0; uint64_t lo = ~0ull, hi = 0;
-    for (const auto& x : bench.model->singles()) {
-      if (x.cycle < limit && x.fate == fc::Fate::kKept) { n++; lo = std::min(lo, x.raw_time); hi = std::max(hi, x.raw_time); }
-    }
-    std::fprintf(stderr, "kept singles accepted before cycle %llu: %zu raw %llu..%llu\n", (unsigned long long)limit, n, (unsigned long long)lo, (unsigned long long)hi);
-  }
-  if (const char* dbg = std::getenv("FC_STRESS_ADDR")) {
-    uint64_t want = std::strtoull(dbg, nullptr, 0);
-    const auto& sg = bench.model->singles();
-    for (const auto& ev : bench.model->events()) {
-      if (ev.hist_addr != want && !(ev.crystal_a == want || ev.crystal_b == want)) continue;
-      for (size_t idx : {ev.opener, ev.single_a, ev.single_b}) {
-        const auto& x = sg[idx];
-        std::fprintf(stderr, "ev delayed=%d epoch=%u reject=%d list=%d hist=%d addr=%llx: single seq %llu link %d crystal %u raw %llu cal %llu cycle %llu fate %s epoch %u\n",
-          ev.delayed, ev.epoch, (int)ev.reject, ev.to_list, ev.to_hist, (unsigned long long)ev.hist_addr, (unsigned long long)x.seq, x.link, x.crystal,
-          (unsigned long long)x.raw_time, (unsigned long long)x.cal_time, (unsigned long long)x.cycle, fc::fate_name(x.fate), x.epoch);
-      }
-    }
   }
   CheckOptions options;
   options.require_clean_model = false;

@@ -147,8 +147,9 @@ std::string test_stress_mix(const TestArgs& args) {
   memory.ar_ready_rate = uniform_real(rng, 0.3, 1.0);
   memory.latency = static_cast<unsigned>(uniform(rng, 32, 300));
   memory.response_jitter = static_cast<unsigned>(uniform(rng, 0, 64));
-  const uint32_t ring_size = 2048;
-  bench.poll_interval = static_cast<uint64_t>(uniform(rng, 64, 256));
+  // small enough to wrap several times, large enough not to fill between reads
+  const uint32_t ring_size = config.rate_mcps < 150 ? 2048 : 4096;
+  bench.poll_interval = static_cast<uint64_t>(uniform(rng, 64, 128));
 
   // both table banks hold every crystal of the scan, so any table swap finds its entries
   unsigned frame = 0;
@@ -250,7 +251,7 @@ std::string test_stress_mix(const TestArgs& args) {
         set_enable(bench.link_mask | 1u << drop.link);
       }
     }
-    if (bench.h.cycle >= stall_until && chance(rng, 0.002)) {
+    if (bench.h.cycle >= stall_until && chance(rng, 0.01)) {
       stall_until = bench.h.cycle + static_cast<uint64_t>(uniform(rng, 50, 600));
       stalls++;
     }

@@ -411,15 +411,11 @@ void Model::arm_switch(uint64_t time, bool table_swap, bool new_frame, bool gate
 }
 
 void Model::set_late_cut(size_t switch_index, uint64_t cut_time) {
-  set_late_cut(switch_index, cut_time, false);
-}
-
-void Model::set_late_cut(size_t switch_index, uint64_t cut_time, bool old_at_cut) {
   if (switch_index >= switches_.size()) return;
   Switch& sw = switches_[switch_index];
   sw.cut_given = true;
   sw.cut_time = cut_time & kTimeMask;
-  cut_unwrapped_[switch_index] = unwrap(cut_time) + (old_at_cut ? 1 : 0);
+  cut_unwrapped_[switch_index] = unwrap(cut_time);
 }
 
 void Model::reset() {
@@ -601,7 +597,7 @@ void Model::calibrate() {
       const Switch& sw = switches_[k];
       int64_t cut = cut_unwrapped_[k];
       if (raw >= cut) epoch = unsigned(k + 1);
-      if (sw.cut_given && (uint64_t(raw) & kTimeMask) == sw.cut_time) single.epoch_ambiguous = true;
+      if (sw.cut_given && raw == cut) single.epoch_ambiguous = true;
       if ((sw.late || sw.late_ambiguous) && !sw.cut_given) {
         int64_t time = unwrap(sw.time);
         int64_t low = std::min(time, cut);

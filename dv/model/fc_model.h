@@ -281,10 +281,6 @@ class Model {
   // the CUT_TIME it read. Otherwise the model assumes max(M - S, slowest link time).
   void set_late_cut(size_t switch_index, uint64_t cut_time);
 
-  // A late cut taken from the raw-time watermark can equal the raw time of the last single that
-  // kept the old tag. The testbench then passes old_at_cut, and singles at the cut stay old.
-  void set_late_cut(size_t switch_index, uint64_t cut_time, bool old_at_cut);
-
   // block reset: everything but the table contents returns to its reset value
   void reset();
 

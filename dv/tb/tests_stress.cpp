@@ -447,8 +447,8 @@ std::string test_stress_mix(const TestArgs& args) {
   bench.model->finish();
 
   // A late cut taken from the calibration watermark can equal the raw time of the last old
-  // single, which the spec lets keep the old tag. Such a single is looked up in the probe, and
-  // the model is run again with the tag the block gave it.
+  // single, which then keeps the old tag. The probe shows the tag the block gave such a single.
+  // An old tag is modelled by a cut one LSB later, while the markers keep the cut from CUT_TIME.
   size_t resolved = 0;
   std::map<size_t, bool> old_at_cut;
   const ProbeLog& log = probe_log();
@@ -468,10 +468,13 @@ std::string test_stress_mix(const TestArgs& args) {
                     single.fate == fc::Fate::kPileup;
     resolved += found || rejected;
   }
+  std::map<size_t, uint64_t> marker_cuts;
   if (!old_at_cut.empty()) {
     *bench.model = unresolved;
     for (const auto& [index, cut] : late_cuts) {
-      bench.model->set_late_cut(index, cut, old_at_cut.count(index) != 0);
+      bool old = old_at_cut.count(index) != 0;
+      bench.model->set_late_cut(index, old ? (cut + 1) & kTimeMask : cut);
+      if (old) marker_cuts[index] = cut;
     }
     bench.model->finish();
   }
@@ -493,7 +496,22 @@ std::string test_stress_mix(const TestArgs& args) {
   CheckOptions options;
   options.require_clean_model = false;
   options.latency_target = false;
+  options.records = marker_cuts.empty();
   bench.check(options);
+  if (!marker_cuts.empty()) {
+    std::vector<fc::Record> expected = bench.model->records();
+    for (fc::Record& record : expected) {
+      auto found = marker_cuts.find(static_cast<size_t>(record.switch_index));
+      if (record.kind < fc::kRecFrame || found == marker_cuts.end()) continue;
+      fc::DecodedRecord marker = fc::decode_record(record.word);
+      record.word = fc::encode_marker(record.kind, marker.late, marker.number, found->second);
+    }
+    std::string report = fc::compare_records(expected, bench.actual_records);
+    if (!report.empty()) {
+      std::fprintf(stderr, "%s", report.c_str());
+      fail("list mode with the single at a late cut old: " + report.substr(0, 200));
+    }
+  }
 
   // every switch the block kept fired, late exactly where it was armed late
   const auto& switches = bench.model->switches();

@@ -195,8 +195,9 @@ std::string test_stress_mix(const TestArgs& args) {
   };
 
   // Links drop out and rejoin at planned times. The block discards the singles in a link FIFO at
-  // the disable, which the model cannot place, so each link is kept free of singles from 4 us
-  // before its drop until 1 us after it rejoins.
+  // the disable, which the model cannot place, so each link is kept free of singles from 10 us
+  // before its drop until 1 us after it rejoins. A single can wait in its FIFO for the skew
+  // bound, the spread, a silent link and a write stall all at once.
   struct Drop {
     int link;
     int64_t off;
@@ -214,7 +215,7 @@ std::string test_stress_mix(const TestArgs& args) {
   auto quiet = [&](const ScanSingle& single) {
     for (const Drop& drop : plan) {
       int64_t skew = bench.h.links[drop.link].skew;
-      int64_t from = drop.off - skew - bench.max_skew() - 4 * kUs;
+      int64_t from = drop.off - skew - bench.max_skew() - 10 * kUs;
       if (single.link == drop.link && single.raw_time >= from &&
           single.raw_time < drop.on - skew + 1 * kUs) {
         return true;

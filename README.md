@@ -102,6 +102,9 @@ and at full size. The two-core CI figure was measured on an earlier tree, before
 Each entry is a failing test, a missed target, a weakness or a feature not yet built, with its
 reason. A test named here in backquotes does not fail `make test`.
 
+- `stress_mix`: on seed 6 a switch armed after two cancels, each accepted in the last few cycles
+  before its firing, never fires, and the block stays armed and busy. This is a hang and blocks the
+  release until it is fixed.
 - `rate_380`: at 368 to 385 Mcps over 32 links with the full skew, a 4 ns take-all window and both
   list-mode kinds on, no single is lost but list-mode latency reaches 3.2 to 4.8 us against 2.5 us.
   The scan produces more list-mode records than the 32 writes in flight carry (about 0.93 records

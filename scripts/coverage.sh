@@ -1,6 +1,14 @@
 #!/usr/bin/env bash
-# usage: scripts/coverage.sh [build folder]
+# usage: scripts/coverage.sh [--build-only | --report-only] [build folder]
 set -euo pipefail
+
+# --build-only leaves the instrumented testbench in <folder>/tb for scripts/run_tests.sh, whose
+# default-configuration runs then write <folder>/data, and --report-only reads that data
+stage=all
+case "${1:-}" in
+  --build-only) stage=build && shift ;;
+  --report-only) stage=report && shift ;;
+esac
 
 repo=$(cd "$(dirname "$0")/.." && pwd)
 out=$(mkdir -p "${1:-$repo/build/coverage}" && cd "${1:-$repo/build/coverage}" && pwd)
@@ -9,7 +17,15 @@ exclusions=$repo/scripts/coverage_exclusions.txt
 waivers=$repo/scripts/cover_waivers.txt
 minimum=${COVERAGE_MIN:-90}
 
-rm -rf "$out/data" "$out/results"
+# default-configuration entries of every regression list, as name and seed
+entries() {
+  cat "$repo"/dv/tests/cases/*.list | grep -v -e '^\s*#' -e '^\s*$' |
+    awk 'NF == 2 || $3 == "default" { print $1, $2 }'
+}
+
+if [ "$stage" != report ]; then
+  rm -rf "$out/data" "$out/results"
+fi
 mkdir -p "$out/data" "$out/results" "$out/hook" "$out/tb"
 
 # Until the harness writes its own coverage file, Vfc_cdu::final() is wrapped at link time and
@@ -21,7 +37,8 @@ update() {
   rm -f "$1"
 }
 
-cat >"$out/hook/coverage_hook.cpp.new" <<HOOK
+build_testbench() {
+  cat >"$out/hook/coverage_hook.cpp.new" <<HOOK
 #include <atomic>
 #include <cstdlib>
 #include <string>
@@ -42,50 +59,68 @@ extern "C" void __wrap_${symbol}(Vfc_cdu* top) {
   top->contextp()->coveragep()->write(name.c_str());
 }
 HOOK
-update "$out/hook/coverage_hook.cpp.new" "$out/hook/coverage_hook.cpp"
+  update "$out/hook/coverage_hook.cpp.new" "$out/hook/coverage_hook.cpp"
 
-# The coverage set-up function is split because gcc takes far too long over one function of
-# 14,000 points.
-export EXTRA_VERILATOR_ARGS="--coverage-line --coverage-user --output-split-cfuncs 500"
-if ! grep -q VM_COVERAGE "$repo"/dv/tb/*.cpp; then
-  EXTRA_VERILATOR_ARGS+=" -LDFLAGS -Wl,--wrap=$symbol $out/hook/coverage_hook.cpp"
-fi
-echo "$EXTRA_VERILATOR_ARGS" >"$out/hook/arguments.new"
-update "$out/hook/arguments.new" "$out/hook/arguments"
+  # The coverage set-up function is split because gcc takes far too long over one function of
+  # 14,000 points.
+  export EXTRA_VERILATOR_ARGS="--coverage-line --coverage-user --output-split-cfuncs 500"
+  if ! grep -q VM_COVERAGE "$repo"/dv/tb/*.cpp; then
+    EXTRA_VERILATOR_ARGS+=" -LDFLAGS -Wl,--wrap=$symbol $out/hook/coverage_hook.cpp"
+  fi
+  echo "$EXTRA_VERILATOR_ARGS" >"$out/hook/arguments.new"
+  update "$out/hook/arguments.new" "$out/hook/arguments"
 
-# a testbench newer than every source is reused
-stale=yes
-if [ -x "$out/tb/fc_tb" ]; then
-  stale=$(find "$repo/rtl" "$repo/dv/tb" "$repo/dv/model" "$out/hook" -newer "$out/tb/fc_tb" | head -1)
-fi
-if [ -z "$stale" ]; then
-  echo "coverage: reusing $out/tb/fc_tb"
-elif ! bash "$repo/dv/tb/build.sh" "$out/tb" >"$out/results/build.log" 2>&1; then
-  tail -20 "$out/results/build.log"
-  echo "coverage: testbench build failed"
-  exit 1
-fi
+  # a testbench newer than every source is reused
+  local stale=yes
+  if [ -x "$out/tb/fc_tb" ]; then
+    stale=$(find "$repo/rtl" "$repo/dv/tb" "$repo/dv/model" "$out/hook" -newer "$out/tb/fc_tb" | head -1)
+  fi
+  if [ -z "$stale" ]; then
+    echo "coverage: reusing $out/tb/fc_tb"
+  elif ! bash "$repo/dv/tb/build.sh" "$out/tb" >"$out/results/build.log" 2>&1; then
+    tail -20 "$out/results/build.log"
+    echo "coverage: testbench build failed"
+    return 1
+  fi
+}
 
-# default-configuration entries of every regression list, each writing its own data folder
-export out
-cat "$repo"/dv/tests/cases/*.list | grep -v -e '^\s*#' -e '^\s*$' |
-  awk 'NF == 2 || $3 == "default" { print $1, $2 }' |
-  xargs -P "$jobs" -L 1 bash -c '
+# default-configuration entries of every regression list, as name and seed
+entries() {
+  cat "$repo"/dv/tests/cases/*.list | grep -v -e '^\s*#' -e '^\s*$' |
+    awk 'NF == 2 || $3 == "default" { print $1, $2 }'
+}
+
+# each entry writes its own data folder
+run_entries() {
+  export out
+  entries | xargs -P "$jobs" -L 1 bash -c '
     mkdir -p "$out/data/$0_$1"
     if FC_COVERAGE_DIR="$out/data/$0_$1" "$out/tb/fc_tb" +test="$0" +seed="$1" >"$out/results/$0_$1.log" 2>&1
     then echo "PASS $0 $1"; else echo "FAIL $0 $1"; fi' |
-  sort >"$out/results/summary.txt"
-cat "$out/results/summary.txt"
-echo "$(grep -c '^FAIL' "$out/results/summary.txt" || true) of $(wc -l <"$out/results/summary.txt") tests failed"
+    sort >"$out/results/summary.txt"
+  cat "$out/results/summary.txt"
+  echo "$(grep -c '^FAIL' "$out/results/summary.txt" || true) of $(wc -l <"$out/results/summary.txt") tests failed"
+}
 
-# every run must leave its data, a crash or a lost write fails the report
+case "$stage" in
+  build)
+    build_testbench
+    exit 0
+    ;;
+  all)
+    build_testbench
+    run_entries
+    ;;
+esac
+
+# every entry must leave its data, so a crash, a lost write or a run that never started fails
 missing=0
-for folder in "$out"/data/*/; do
-  if ! compgen -G "$folder*.dat" >/dev/null; then
-    echo "coverage: no data from $(basename "$folder")"
+while read -r name seed; do
+  if ! compgen -G "$out/data/${name}_$seed/*.dat" >/dev/null; then
+    echo "coverage: no data from ${name}_$seed"
     missing=1
   fi
-done
+done < <(entries)
 [ "$missing" -eq 0 ] || exit 1
 verilator_coverage --write "$out/merged.dat" "$out"/data/*/*.dat
 

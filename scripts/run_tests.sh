@@ -43,40 +43,77 @@ done
 
 # every configuration named in the regression lists gets its own testbench build
 build_config() {
-  if PARAMS="${params[$1]}" dv/tb/build.sh "$build/tb_$1" >"$results/build_$1.log" 2>&1; then
-    echo PASS >"$results/build_$1.status"
+  local log="$results/build_$1.log"
+  if [ "$1" = default ] && [ -n "${COVERAGE_OUT:-}" ]; then
+    scripts/coverage.sh --build-only "$COVERAGE_OUT" >"$log" 2>&1
   else
-    echo FAIL >"$results/build_$1.status"
+    PARAMS="${params[$1]}" dv/tb/build.sh "$build/tb_$1" >"$log" 2>&1
   fi
+  # the runs poll for the status file, so it appears whole
+  if [ $? -eq 0 ]; then
+    echo PASS >"$results/build_$1.new"
+  else
+    echo FAIL >"$results/build_$1.new"
+  fi
+  mv "$results/build_$1.new" "$results/build_$1.status"
 }
 lists=$(ls dv/tests/cases/*.list)
-configs=$(cat $lists | grep -v '^\s*#' | awk 'NF >= 2 { print (NF >= 3 ? $3 : "default") }' | sort -u)
+entries=$(cat $lists | grep -v '^\s*#' | awk 'NF >= 2 { print $1, $2, (NF >= 3 ? $3 : "default") }')
+configs=$(awk '{ print $3 }' <<<"$entries" | sort -u)
 for config in $configs; do
   [ -n "${params[$config]+set}" ] || { echo "unknown configuration $config"; exit 1; }
 done
 
-# The default build goes first, so the other builds find its testbench objects in the compiler
-# cache, while the unit testbenches run beside it.
-if grep -qx default <<<"$configs"; then
-  build_config default
+# The first build fills the compiler cache with the testbench objects that the builds after it
+# share. A coverage build of the default configuration (COVERAGE_OUT set) shares none of them, so
+# it starts at once and a plain configuration leads the others.
+order=$(grep -vx default <<<"$configs" || true)
+if [ -n "${COVERAGE_OUT:-}" ]; then
+  grep -qx default <<<"$configs" && build_config default &
+else
+  order=$(grep -x default <<<"$configs" || true; echo "$order")
 fi
-for config in $configs; do
-  [ "$config" = default ] || build_config "$config" &
-done
-wait
+order=$(grep . <<<"$order" || true)
+(
+  first=$(head -1 <<<"$order")
+  [ -z "$first" ] || build_config "$first"
+  for config in $(tail -n +2 <<<"$order"); do
+    build_config "$config" &
+  done
+  wait
+) &
 
-# regression runs, each against the build of its configuration
-cat $lists | grep -v '^\s*#' | awk 'NF >= 2 { print $1, $2, (NF >= 3 ? $3 : "default") }' |
-  while read -r name seed config; do
-    tag="${name}_${seed}"
-    [ "$config" = default ] || tag="${name}_${config}_${seed}"
-    if [ "$(cat "$results/build_$config.status")" != PASS ]; then
-      echo FAIL >"$results/$tag.status"
-      echo "testbench build $config failed" >"$results/$tag.log"
+# The runs of a configuration start as soon as its build ends, each against that build.
+pending=($configs)
+while [ ${#pending[@]} -gt 0 ]; do
+  waiting=()
+  for config in "${pending[@]}"; do
+    if [ ! -e "$results/build_$config.status" ]; then
+      waiting+=("$config")
       continue
     fi
-    echo "$tag $build/tb_$config/fc_tb +test=$name +seed=$seed"
-  done | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3"'
+    testbench=$build/tb_$config/fc_tb
+    [ "$config" != default ] || [ -z "${COVERAGE_OUT:-}" ] || testbench=$COVERAGE_OUT/tb/fc_tb
+    grep " $config\$" <<<"$entries" | while read -r name seed config; do
+      tag="${name}_${seed}"
+      [ "$config" = default ] || tag="${name}_${config}_${seed}"
+      if [ "$(cat "$results/build_$config.status")" != PASS ]; then
+        echo FAIL >"$results/$tag.status"
+        echo "testbench build $config failed" >"$results/$tag.log"
+        continue
+      fi
+      run="$tag $testbench +test=$name +seed=$seed"
+      if [ "$config" = default ] && [ -n "${COVERAGE_OUT:-}" ]; then
+        mkdir -p "$COVERAGE_OUT/data/$tag"
+        run+=" $COVERAGE_OUT/data/$tag"
+      fi
+      echo "$run"
+    done
+  done
+  pending=(${waiting[@]+"${waiting[@]}"})
+  [ ${#pending[@]} -eq 0 ] || sleep 2
+done | xargs -P "$jobs" -L 1 bash -c '[ -z "$4" ] || export FC_COVERAGE_DIR="$4"; run_one "$0" "$1" "$2" "$3"'
+wait
 
 passed=0
 failed=0

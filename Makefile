@@ -17,11 +17,44 @@ PARAMS_minimal := HistEn=0 DelayedEn=0
 # reports as a synchronous use of an asynchronous reset
 VERILATOR_WAIVERS := -Wno-SYNCASYNCNET
 
-.PHONY: all lint test elab ci model formal coverage mutants mutants-draw synth pnr gls clean
+.PHONY: all lint test elab ci ci-mutants ci-test ci-coverage ci-lint ci-elab ci-formal model formal coverage mutants mutants-draw synth pnr gls clean
 
 all: lint test elab
 
-ci: lint test elab formal coverage mutants
+ci:
+	@mkdir -p $(BUILD)
+	@rm -f $(CI_TIMES)
+	@status=0; TIMEFORMAT="ci: $(TIME_FORMAT)"; \
+	  { time $(MAKE) --no-print-directory -k -j 4 ci-mutants ci-coverage ci-formal ci-elab 2>&1 || status=$$?; } \
+	  2>>$(CI_TIMES); \
+	  cat $(CI_TIMES); \
+	  exit $$status
+
+# The stages of ci run side by side in four lanes, the longest first, and a failing stage fails ci
+# once every lane has ended. The test lane builds the default configuration with coverage, so its
+# runs give both the test verdicts and the coverage data. The test and mutant lanes run at a lower
+# priority, so the proofs, which have a time limit each, are not starved by the builds.
+CI_TIMES = $(BUILD)/ci_times.txt
+TIME_FORMAT = %0R s wall, %0U s user, %0S s sys
+stage = @mkdir -p $(BUILD); TIMEFORMAT="$(1): $(TIME_FORMAT)"; { time $(2) 2>&1; } 2>>$(CI_TIMES)
+
+ci-mutants:
+	$(call stage,mutants,nice -n 5 $(MAKE) --no-print-directory mutants)
+
+ci-test:
+	$(call stage,test,COVERAGE_OUT=$(abspath $(BUILD))/coverage nice -n 5 $(MAKE) --no-print-directory test)
+
+ci-coverage: ci-test
+	$(call stage,coverage,scripts/coverage.sh --report-only $(BUILD)/coverage)
+
+ci-lint:
+	$(call stage,lint,$(MAKE) --no-print-directory lint)
+
+ci-elab: ci-lint
+	$(call stage,elab,$(MAKE) --no-print-directory elab)
+
+ci-formal:
+	$(call stage,formal,$(MAKE) --no-print-directory formal)
 
 lint: $(addprefix lint-,$(CONFIGS))
 
@@ -58,8 +91,13 @@ coverage:
 # units whose share of the mutant table is killed, proved equivalent or waived
 MUTANT_UNITS ?= merge coinc hist ingress calib lor listmode csr
 
+# top-level rows build at this link count where their test passes there unmodified, and a row that
+# survives it runs again at the full size
+MUTANT_LINKS ?= 4
+
 mutants:
-	scripts/mutants.py run --units "$(MUTANT_UNITS)" --build $(BUILD)/mutants --jobs $(JOBS) --build-jobs 1
+	scripts/mutants.py run --units "$(MUTANT_UNITS)" --build $(BUILD)/mutants --jobs $(JOBS) --build-jobs 1 \
+	  --links $(MUTANT_LINKS)
 
 mutants-draw:
 	scripts/mutants.py draw

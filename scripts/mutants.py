@@ -206,34 +206,87 @@ def copy_sources(copy):
             shutil.copytree(item, os.path.join(copy, item))
 
 
+def size_arguments(links):
+    if not links:
+        return {}, ""
+    return {"PARAMS": f"-GNumLinks={links}", "EXTRA_VERILATOR_ARGS": f"-CFLAGS -DFC_TB_LINKS={links}"}, \
+        f" +links={links}"
+
+
 # The unmodified testbench is built first, in a copy laid out like a mutant's, so the compiler cache
 # holds every object a mutant leaves alone. Each top-level test must pass on it, or its failure on a
-# mutant would prove nothing.
-def warm_up(rows, build, build_jobs):
-    tests = sorted({tuple((row["test"].split(":", 1)[1] + ":1").split(":")[:2]) for row in rows
-                    if row["test"].startswith("top:")})
-    if not tests:
-        return True
-    copy = os.path.join(build, "unmodified")
-    copy_sources(copy)
-    log_path = os.path.join(build, "unmodified.log")
-    with open(log_path, "w") as log:
-        for command in ["dv/tb/build.sh build/tb"] + [f"build/tb/fc_tb +test={test} +seed={seed}"
-                                                     for test, seed in tests]:
-            log.write(f"== {command}\n")
-            log.flush()
-            code = subprocess.run(["bash", "-c", command], cwd=copy, stdout=log, stderr=subprocess.STDOUT,
-                                  env=build_environment(build_jobs)).returncode
-            log.write(f"== exit {code}\n")
-            if code != 0:
-                print(f"unmodified design fails '{command}', see {log_path}")
-                return False
-    print(f"unmodified design passes {' '.join(f'{test}:{seed}' for test, seed in tests)}", flush=True)
-    return True
+# mutant would prove nothing. The tests run side by side, and the ones that pass at the reduced link
+# count run there against their mutants too.
+class WarmUp:
+    def __init__(self, rows, build, build_jobs, links):
+        self.tests = sorted({tuple((row["test"].split(":", 1)[1] + ":1").split(":")[:2]) for row in rows
+                             if row["test"].startswith("top:")})
+        self.build = build
+        self.build_jobs = build_jobs
+        self.links = links
+        self.reduced = set()
+        self.full = set()
+
+    def check(self, links, tests):
+        name = f"unmodified_links{links}" if links else "unmodified"
+        copy = os.path.join(self.build, name)
+        copy_sources(copy)
+        environment = dict(build_environment(self.build_jobs), **size_arguments(links)[0])
+        build_log = os.path.join(self.build, f"{name}.log")
+        with open(build_log, "w") as log:
+            code = subprocess.run(["bash", "-c", "dv/tb/build.sh build/tb"], cwd=copy, stdout=log,
+                                  stderr=subprocess.STDOUT, env=environment).returncode
+        if code != 0:
+            print(f"unmodified design does not build{f' at {links} links' if links else ''}, see {build_log}")
+            return set()
+
+        def run_test(test):
+            command = f"build/tb/fc_tb +test={test[0]} +seed={test[1]}{size_arguments(links)[1]}"
+            with open(os.path.join(self.build, f"{name}_{test[0]}_{test[1]}.log"), "w") as log:
+                log.write(f"== {command}\n")
+                log.flush()
+                return subprocess.run(["bash", "-c", command], cwd=copy, stdout=log,
+                                      stderr=subprocess.STDOUT).returncode == 0
+
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(len(tests), 1)) as pool:
+            passed = {test for test, ok in zip(tests, pool.map(run_test, tests)) if ok}
+        size = f" at {links} links" if links else ""
+        if passed:
+            print(f"unmodified design passes{size}: {' '.join(f'{t}:{s}' for t, s in sorted(passed))}",
+                  flush=True)
+        if set(tests) - passed:
+            print(f"unmodified design fails{size}: "
+                  f"{' '.join(f'{t}:{s}' for t, s in sorted(set(tests) - passed))}, see {self.build}/{name}_*.log",
+                  flush=True)
+        return passed
+
+    # Both sizes build side by side. Every test must pass at the full size, which also serves the
+    # rows whose mutants survive the reduced size.
+    def start(self):
+        if not self.tests:
+            return True
+        with concurrent.futures.ThreadPoolExecutor(max_workers=2) as pool:
+            full = pool.submit(self.check, 0, self.tests)
+            if self.links:
+                self.reduced = self.check(self.links, self.tests)
+            self.full = full.result()
+        return set(self.tests) <= self.full
 
 
-def run_one(row, build, build_jobs, timeout, survey):
-    copy = os.path.join(build, f"m{row['id']}")
+def run_one(row, build, build_jobs, timeout, survey, warm):
+    kind, name = row["test"].split(":", 1)
+    if kind == "top":
+        test = tuple((name + ":1").split(":")[:2])
+        if test in warm.reduced and not survey:
+            outcome, killers = attempt(row, build, build_jobs, timeout, False, warm.links)
+            if outcome in ("killed", "line-gone"):
+                return outcome, killers
+    return attempt(row, build, build_jobs, timeout, survey, 0)
+
+
+def attempt(row, build, build_jobs, timeout, survey, links):
+    suffix = f"_links{links}" if links else ""
+    copy = os.path.join(build, f"m{row['id']}{suffix}")
     copy_sources(copy)
     if not apply(row, copy):
         return "line-gone", []
@@ -256,18 +309,24 @@ def run_one(row, build, build_jobs, timeout, survey):
         if survey:
             tests += [tuple(entry) for entry in regression_tests() if tuple(entry) != tests[0]]
 
-    environment = build_environment(build_jobs)
-    log_path = os.path.join(build, f"m{row['id']}.log")
+    environment = dict(build_environment(build_jobs), **size_arguments(links)[0])
+    log_path = os.path.join(build, f"m{row['id']}{suffix}.log")
+    # the build and the tests have a time limit each, so a slow build on a loaded machine leaves the
+    # tests their own time
     deadline = time.monotonic() + timeout
     codes = []
     with open(log_path, "w") as log:
-        for command in [build_command] + [f"build/tb/fc_tb +test={test} +seed={seed}" for test, seed in tests]:
+        for command in [build_command] + [f"build/tb/fc_tb +test={test} +seed={seed}{size_arguments(links)[1]}"
+                                          for test, seed in tests]:
             log.write(f"== {command}\n")
             log.flush()
             process = subprocess.Popen(["bash", "-c", command], cwd=copy, stdout=log,
                                        stderr=subprocess.STDOUT, env=environment, start_new_session=True)
             try:
-                code = process.wait(timeout=max(1, min(deadline - time.monotonic(), 900 if tests else 1e9)))
+                limit = deadline - time.monotonic()
+                if tests and command != build_command:
+                    limit = min(limit, 900)
+                code = process.wait(timeout=max(1, limit))
             except subprocess.TimeoutExpired:
                 os.killpg(process.pid, signal.SIGKILL)
                 process.wait()
@@ -276,6 +335,8 @@ def run_one(row, build, build_jobs, timeout, survey):
             log.write(f"== exit {code}\n")
             if command == build_command and code != 0:
                 break
+            if command == build_command:
+                deadline = time.monotonic() + timeout
     with open(log_path) as log:
         text = log.read()
 
@@ -295,7 +356,7 @@ def run_one(row, build, build_jobs, timeout, survey):
     return outcome, killers
 
 
-def run(build, units, ids, jobs, build_jobs, timeout, record, survey):
+def run(build, units, ids, jobs, build_jobs, timeout, record, survey, links):
     table = read_table()
     rows = [row for row in table if row["unit"] in units or row["id"] in ids]
     if not rows:
@@ -304,20 +365,29 @@ def run(build, units, ids, jobs, build_jobs, timeout, record, survey):
     os.makedirs(build, exist_ok=True)
     build = os.path.abspath(build)
     started = time.monotonic()
-    if not warm_up(rows, build, max(jobs * build_jobs, 1)):
-        return 1
+    warm = WarmUp(rows, build, max(jobs * build_jobs, 1), 0 if survey else links)
 
     # An equivalence claim is proved again on every run. The proofs go first, because each takes
     # longer than any mutant, and each may use every core, as eqy runs thousands of short solver
-    # jobs that the mutant builds leave room for. Unit rows come next, as each runs a whole suite.
+    # jobs that the mutant builds leave room for. Unit rows come next, as each runs a whole suite,
+    # and they need no warm-up, so they start beside it. Top-level rows wait for the warm-up.
     claims = [row for row in rows if row.get("status", "").startswith("proved-equivalent")]
-    rows = sorted(rows, key=lambda row: (not row["test"].startswith("unit:"), int(row["id"])))
+    unit_rows = [row for row in rows if not row["test"].startswith("top:")]
+    top_rows = [row for row in rows if row["test"].startswith("top:")]
     results = {}
     proofs = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+    with concurrent.futures.ThreadPoolExecutor(max_workers=1) as single, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        warming = single.submit(warm.start)
         for row in claims:
             proofs[row["id"]] = pool.submit(prove, os.path.join(build, "prove"), {row["id"]}, max(jobs, 2))
-        futures = {pool.submit(run_one, row, build, build_jobs, timeout, survey): row for row in rows}
+        futures = {pool.submit(run_one, row, build, build_jobs, timeout, survey, warm): row for row in unit_rows}
+        warmed = warming.result()
+        if warmed:
+            futures.update({pool.submit(run_one, row, build, build_jobs, timeout, survey, warm): row
+                            for row in top_rows})
+        else:
+            results.update({row["id"]: "unchecked" for row in top_rows})
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             outcome, killers = future.result()
@@ -346,7 +416,7 @@ def run(build, units, ids, jobs, build_jobs, timeout, record, survey):
     waivers = [row for row in table if row.get("status", "").startswith("waived")]
     if len(waivers) > 2:
         print(f"{len(waivers)} rows are waived, more than the two allowed")
-    return 0 if not missed and not unproved and len(waivers) <= 2 else 1
+    return 0 if warmed and not missed and not unproved and len(waivers) <= 2 else 1
 
 
 def prove(build, ids, jobs):
@@ -396,6 +466,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=4, help="mutants run at once")
     parser.add_argument("--build-jobs", type=int, default=2, help="make jobs of each Verilator build")
     parser.add_argument("--timeout", type=int, default=1800, help="seconds before a mutant counts as not killed")
+    parser.add_argument("--links", type=int, default=0,
+                        help="reduced link count of the top-level builds, 0 for the full size")
     parser.add_argument("--record", action="store_true", help="mark killed rows in the table")
     parser.add_argument("--survey", action="store_true",
                         help="also run every regression test against top-level rows and list the killers")
@@ -406,7 +478,7 @@ def main():
     if args.command == "prove":
         return prove(args.build, set(args.ids.replace(",", " ").split()), args.jobs)
     return run(args.build, set(args.units.split()), set(args.ids.replace(",", " ").split()), args.jobs,
-               args.build_jobs, args.timeout, args.record, args.survey)
+               args.build_jobs, args.timeout, args.record, args.survey, args.links)
 
 
 if __name__ == "__main__":

@@ -265,6 +265,8 @@ class WarmUp:
     def start(self):
         if not self.tests:
             return True
+        if self.links:
+            self.build_jobs = max(self.build_jobs // 2, 1)
         with concurrent.futures.ThreadPoolExecutor(max_workers=2) as pool:
             full = pool.submit(self.check, 0, self.tests)
             if self.links:

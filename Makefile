@@ -32,17 +32,18 @@ ci:
 
 # The stages of ci run side by side in four lanes, the longest first, and a failing stage fails ci
 # once every lane has ended. The test lane builds the default configuration with coverage, so its
-# runs give both the test verdicts and the coverage data. The test and mutant lanes run at a lower
-# priority, so the proofs, which have a time limit each, are not starved by the builds.
+# runs give both the test verdicts and the coverage data. The test and mutant lanes run at the
+# lowest priority, because each proof has a wall-clock limit that the builds beside it would
+# otherwise use up. They still take every cycle the proofs leave.
 CI_TIMES = $(BUILD)/ci_times.txt
 TIME_FORMAT = %0R s wall, %0U s user, %0S s sys
 stage = @mkdir -p $(BUILD); TIMEFORMAT="$(1): $(TIME_FORMAT)"; { time $(2) 2>&1; } 2>>$(CI_TIMES)
 
 ci-mutants:
-	$(call stage,mutants,nice -n 5 $(MAKE) --no-print-directory mutants)
+	$(call stage,mutants,nice -n 19 $(MAKE) --no-print-directory mutants)
 
 ci-test:
-	$(call stage,test,COVERAGE_OUT=$(abspath $(BUILD))/coverage nice -n 5 $(MAKE) --no-print-directory test)
+	$(call stage,test,COVERAGE_OUT=$(abspath $(BUILD))/coverage nice -n 19 $(MAKE) --no-print-directory test)
 
 ci-coverage: ci-test
 	$(call stage,coverage,scripts/coverage.sh --report-only $(BUILD)/coverage)

@@ -313,32 +313,34 @@ def attempt(row, build, build_jobs, timeout, survey, links):
 
     environment = dict(build_environment(build_jobs), **size_arguments(links)[0])
     log_path = os.path.join(build, f"m{row['id']}{suffix}.log")
-    # the build and the tests have a time limit each, so a slow build on a loaded machine leaves the
-    # tests their own time
-    deadline = time.monotonic() + timeout
+    # The limits count the CPU seconds of each process, so a loaded machine cannot turn a slow mutant
+    # into a survivor. A run stopped by its limit counts as a timeout, never as a kill. The wall-clock
+    # limit, four times as long, catches a process that waits without using the CPU.
     codes = []
     with open(log_path, "w") as log:
         for command in [build_command] + [f"build/tb/fc_tb +test={test} +seed={seed}{size_arguments(links)[1]}"
                                           for test, seed in tests]:
+            limit = min(timeout, 900) if command != build_command else timeout
             log.write(f"== {command}\n")
             log.flush()
-            process = subprocess.Popen(["bash", "-c", command], cwd=copy, stdout=log,
+            start = log.tell()
+            process = subprocess.Popen(["bash", "-c", f"ulimit -S -t {limit}; {command}"], cwd=copy, stdout=log,
                                        stderr=subprocess.STDOUT, env=environment, start_new_session=True)
             try:
-                limit = deadline - time.monotonic()
-                if tests and command != build_command:
-                    limit = min(limit, 900)
-                code = process.wait(timeout=max(1, limit))
+                code = process.wait(timeout=4 * limit)
             except subprocess.TimeoutExpired:
                 os.killpg(process.pid, signal.SIGKILL)
                 process.wait()
+                code = None
+            with open(log_path) as output:
+                output.seek(start)
+                stopped = re.search(r"CPU time limit exceeded|\bKilled\b", output.read())
+            if code in (-signal.SIGXCPU, 128 + signal.SIGXCPU, -signal.SIGKILL, 128 + signal.SIGKILL) or stopped:
                 code = None
             codes.append(code)
             log.write(f"== exit {code}\n")
             if command == build_command and code != 0:
                 break
-            if command == build_command:
-                deadline = time.monotonic() + timeout
     with open(log_path) as log:
         text = log.read()
 

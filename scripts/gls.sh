@@ -1,38 +1,76 @@
 #!/usr/bin/env bash
-# synthesize the whole block at a reduced link count, then simulate its netlist: one top-level
-# test in Verilator, and the reset check from unknown state in Icarus
+# gate-level runs at a reduced link count: one top-level test with the laid-out units as netlists,
+# and the reset check of the whole netlist from unknown state in Icarus
 set -euo pipefail
 root=$(pwd)
 out=$(realpath -m "${1:-build/gls}")
 links=${GLS_LINKS:-4}
 test=${GLS_TEST:-smoke 1}
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
-netlist=$out/synth/results/asap7/fc_cdu/links$links/1_2_yosys.v
-mkdir -p "$out"
+mkdir -p "$out/netlists"
 
-make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" FC_PARAMS="NumLinks=$links" \
-  WORK_HOME="$out/synth" FLOW_VARIANT="links$links" NUM_CORES="${NUM_CORES:-4}" synth \
-  >"$out/synth.log" 2>&1 || { tail -30 "$out/synth.log"; exit 1; }
-[ -f "$netlist" ] || { echo "gls: no synthesized netlist at $netlist"; exit 1; }
+# laid-out units as run name, top module and parameters; each top has its shell in dv/gls
+units=("coinc_prompt:fc_coinc_prompt:")
+for ((link = 0; link < links; link++)); do units+=("ingress$link:fc_ingress:LinkIndex=$link"); done
+
+synthesize() {
+  local name=$1 top=$2 params=$3
+  make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" FC_TOP="$top" FC_PARAMS="$params" \
+    WORK_HOME="$out/synth" FLOW_VARIANT="$name" NUM_CORES="${NUM_CORES:-2}" synth \
+    >"$out/synth_$name.log" 2>&1 || { tail -30 "$out/synth_$name.log"; return 1; }
+  netlist=$out/synth/results/asap7/fc_cdu/$name/1_2_yosys.v
+  [ -f "$netlist" ] || { echo "gls: no synthesized netlist at $netlist"; return 1; }
+  local count
+  # the hierarchy total, or the top's own count where the netlist has no submodules
+  count=$(awk '/=== design hierarchy ===/ { total = "" } $NF == "cells" && total == "" { total = $1 }
+    END { print total }' "$out/synth/reports/asap7/fc_cdu/$name/synth_stat.txt")
+  [ -n "$count" ] || { echo "gls: no cell count for $name"; return 1; }
+  echo "gls: $name netlist, $count cells"
+}
+
+relative() { realpath --relative-to="$root" "$1"; }
 combinational=$(ls "$cells"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_*.v)
 [ -n "$combinational" ] || { echo "gls: no ASAP7 cell models in $cells"; exit 1; }
 
+# unit netlists
+# every module of a netlist gets the run name as prefix, so that it clashes neither with the RTL
+# nor with the netlist of another link
+replaced=()
+for unit in "${units[@]}"; do
+  IFS=: read -r name top params <<<"$unit"
+  synthesize "$name" "$top" "$params"
+  perl -0777 -pe 'my %own = map { $_ => 1 } /^module\s+(\\\S+|\w+)/mg;
+    s/^(\s*(?:module\s+)?)(\\?)(\S+?)(?=[\s(])/$1 . $2 . ($own{"$2$3"} ? "'"$name"'_" : "") . $3/mge' \
+    "$netlist" >"$out/netlists/$name.v"
+  replaced+=("$top")
+done
+
+# mixed-level file list
 # verilator cannot run the library's flip-flop primitives, so its own flip-flop models stand in
-relative() { realpath --relative-to="$root" "$1"; }
 {
-  echo "rtl/fc_pkg.sv"
+  while read -r line; do
+    module=$(basename "$line" .sv)
+    if printf '%s\n' "${replaced[@]}" | grep -qx "$module"; then echo "dv/gls/$module.sv"; else echo "$line"; fi
+  done <rtl/fc_cdu.f
   for file in $combinational "$cells/empty.v"; do echo "-v $(relative "$file")"; done
   echo "dv/gls/asap7_flops.v"
   ls syn/macros/*.sv
-  relative "$netlist"
-} >"$out/netlist.f"
+  for unit in "${units[@]}"; do relative "$out/netlists/${unit%%:*}.v"; done
+} >"$out/mixed.f"
 
-FILELIST="$out/netlist.f" PARAMS="" PROBES="" \
+start=$SECONDS
+FILELIST="$out/mixed.f" PARAMS="-GNumLinks=$links" \
   EXTRA_VERILATOR_ARGS="-Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -CFLAGS -DFC_TB_LINKS=$links" \
-  dv/tb/build.sh "$out/tb" >"$out/tb_build.log" 2>&1 || { tail -30 "$out/tb_build.log"; exit 1; }
+  dv/tb/build.sh "$out/mixed" >"$out/mixed_build.log" 2>&1 || { tail -30 "$out/mixed_build.log"; exit 1; }
+echo "gls: mixed-level testbench built in $((SECONDS - start)) s"
 set -- $test
-"$out/tb/fc_tb" +test="$1" +seed="$2" +links="$links" | tee "$out/test.log"
-grep -q "^PASS $1 $2\$" "$out/test.log" || { echo "gls: $1 failed on the netlist"; exit 1; }
+start=$SECONDS
+"$out/mixed/fc_tb" +test="$1" +seed="$2" +links="$links" | tee "$out/mixed_test.log"
+grep -q "^PASS $1 $2\$" "$out/mixed_test.log" || { echo "gls: $1 failed on the unit netlists"; exit 1; }
+echo "gls: $1 ran in $((SECONDS - start)) s"
+
+# whole netlist
+synthesize "links$links" fc_cdu "NumLinks=$links"
 
 # icarus runs the library models as they are, from unknown flip-flop state
 iverilog -g2012 -o "$out/reset.vvp" -DFC_GLS_LINKS="$links" -s fc_gls_reset_tb \

@@ -166,3 +166,15 @@ count summed over all instances. A point that no run hits, or that the default b
 contain, fails the target unless ``scripts/cover_waivers.txt`` names it with its reason. A waiver
 that names no cover point fails it too. The cover points of the unit testbenches are not
 collected.
+
+Gate-level simulation
+---------------------
+
+``make gls`` runs the smoke test of the top-level testbench in Verilator on a 4-link build in which
+the units that have been laid out are replaced by their synthesized netlists: every ``fc_ingress``
+instance (one netlist per link, because ``LinkIndex`` is a constant inside it),
+``fc_coinc_prompt`` and ``fc_coinc_delayed``. The netlists are synthesized by the OpenROAD flow at
+the parameters that the top gives them and run with the ASAP7 cell models of the flow, flip-flop
+models of our own in ``dv/gls`` and the RAM macro models in ``syn/macros``. The rest of the block is
+RTL. It then synthesizes the whole 4-link block, and Icarus starts that netlist from unknown state
+and checks that every control output is known for 32 cycles after reset.

@@ -10,13 +10,13 @@ cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 mkdir -p "$out/netlists"
 
 # laid-out units as run name, top module and parameters; each top has its shell in dv/gls
-units=("coinc_prompt:fc_coinc_prompt:")
+units=("coinc_prompt:fc_coinc_prompt:" "coinc_delayed:fc_coinc_delayed:")
 for ((link = 0; link < links; link++)); do units+=("ingress$link:fc_ingress:LinkIndex=$link"); done
 
 synthesize() {
   local name=$1 top=$2 params=$3
   make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" FC_TOP="$top" FC_PARAMS="$params" \
-    WORK_HOME="$out/synth" FLOW_VARIANT="$name" NUM_CORES="${NUM_CORES:-2}" synth \
+    WORK_HOME="$out/synth" FLOW_VARIANT="$name" NUM_CORES="${NUM_CORES:-4}" synth \
     >"$out/synth_$name.log" 2>&1 || { tail -30 "$out/synth_$name.log"; return 1; }
   netlist=$out/synth/results/asap7/fc_cdu/$name/1_2_yosys.v
   [ -f "$netlist" ] || { echo "gls: no synthesized netlist at $netlist"; return 1; }

@@ -178,3 +178,7 @@ the parameters that the top gives them and run with the ASAP7 cell models of the
 models of our own in ``dv/gls`` and the RAM macro models in ``syn/macros``. The rest of the block is
 RTL. It then synthesizes the whole 4-link block, and Icarus starts that netlist from unknown state
 and checks that every control output is known for 32 cycles after reset.
+
+The whole 4-link netlist was also built in Verilator, without tracing, with ``--x-assign fast``,
+``--output-split`` and ``-O1`` for the C++ compile. Verilation did not finish within 40 minutes on
+two cores, so no top-level test runs on the whole netlist.

@@ -29,7 +29,7 @@ make mutants    # one-line RTL mutants against their tests
 make model      # Murphi models of the histogram cache (outside CI, installs rumur)
 make synth      # OpenROAD flow synthesis of the full block and slow-corner timing (outside CI)
 make pnr        # OpenROAD flow layout of the units that fit, at two corners (outside CI)
-make gls        # gate-level simulation of a 4-link netlist (outside CI)
+make gls        # gate-level runs at 4 links (outside CI)
 ```
 
 `JOBS` bounds the parallel jobs of every target (default: all cores). `.ci/run` installs ccache,
@@ -82,6 +82,7 @@ note below the table says otherwise.
 | synthesis, full size, slow corner before placement | 578,216 cells, 313,172 um2, worst setup slack +16 ps at 2353 ps | no negative slack | `make synth` |
 | layout by unit at 425 MHz, WC and BC corners | `fc_ingress` (5,099 cells) and `fc_coinc_prompt` (3,782 cells): every net routed, no router DRC violation, WC setup +1009 and +602 ps, WC hold +13.6 and +8.3 ps, BC setup +1354 and +853 ps, BC hold +1.9 and +51.6 ps | every net routed, no DRC, no negative slack | `make pnr` |
 | gate-level reset from unknown state, 4-link netlist | every control output known | | `make gls` (Icarus) |
+| gate-level top-level test, 4 links, the laid-out units as netlists in the RTL top | `smoke` passes with 4 `fc_ingress` netlists (5,260 cells each), `fc_coinc_prompt` (3,346) and `fc_coinc_delayed` (4,806) | one top-level test passes | `make gls` (Verilator) |
 | histogram cache models | 5.69 M and 3.81 M states, no error | | `make model` |
 | line and branch coverage of `rtl/` | 96.6 % of lines, 97.9 % of branches; 101 of 109 cover points hit, 8 waived with reasons | 90 % | `make coverage` |
 | formal proofs | 23 of 23 pass: 16 complete proofs, 1 bounded at 24 cycles, 6 cover runs | | `make formal` |
@@ -130,8 +131,10 @@ reason. A test named here in backquotes does not fail `make test`.
 - The full-size synthesis meets 425 MHz before placement with only 16 ps of setup slack, on the
   path from the histogrammer's input ready into the LOR stage's histogram queue. Placed timing of
   that path has not been measured.
-- The gate-level run of a top-level test on the netlist (`make gls`, Verilator) has not finished.
-  Verilating the 343,000-cell netlist took over an hour. Only the Icarus reset check has passed.
+- The whole 4-link netlist (348,805 cells) does not verilate within 40 minutes, so the gate-level
+  top-level test runs mixed-level: the laid-out units (`fc_ingress` on every link, `fc_coinc_prompt`
+  and `fc_coinc_delayed`) are netlists inside the RTL top. Only the Icarus reset check runs on the
+  whole netlist.
 - The CI run (`make ci`) takes 39 min 51 s on an 8-core machine against the 30-minute aim, and its two-core
   time has not been measured on this tree (60 min on an earlier one, against the 100-minute limit).
 - The cover points of the unit testbenches are not collected into the coverage report. Six

@@ -73,6 +73,7 @@ note below the table says otherwise.
 |---|---|---|---|
 | aggregate singles rate without loss, 32 links, full skew | 336 to 352 Mcps, no single lost, largest skew at the ports 1999.4 to 2000.7 ns | 340 Mcps with 2 us skew | `make test` (`rate_340`, seeds 1 to 4) |
 | list-mode latency, later single in to record written | max 2261 ns, mean 0.85 us | 2.5 us | `make test` (`rate_340`) |
+| sort at up to 380 M singles/s, 32 links, full skew, 4 ns take-all window, both list-mode kinds | 368 to 385 Mcps, no single lost; list-mode latency max 3235 to 4786 ns (missed) | 380 M singles/s, 2.5 us | `make test` (`rate_380`, seeds 1 to 4) |
 | list-mode and histogram latency across an epoch and a frame switch | list mode max 2217 ns, histogram max 2452 ns, at 355 to 374 Mcps with 28 to 32 M increments/s | 2.5 us | `make test` (`switch_340_rated`, seeds 1 to 4) |
 | the same with the histogram overloaded 2.5 to 2.9 times (101 to 114 M increments/s) | list mode max 4727 ns, histogram max 5379 ns, within the backlog bound of the interface page, section Histogram | 2.5 us, held up to the rated 40 M increments/s | `make test` (`switch_340`, seeds 1 to 4) |
 | counts after an epoch and a frame switch at full rate | equal to the model at 355 to 374 Mcps | no change | `make test` (`switch_340`) |
@@ -83,7 +84,7 @@ note below the table says otherwise.
 | layout by unit at 425 MHz, WC and BC corners | `fc_ingress` (5,099 cells) and `fc_coinc_prompt` (3,782 cells): every net routed, no router DRC violation, WC setup +1009 and +602 ps, WC hold +13.6 and +8.3 ps, BC setup +1354 and +853 ps, BC hold +1.9 and +51.6 ps | every net routed, no DRC, no negative slack | `make pnr` |
 | gate-level reset from unknown state, 4-link netlist | every control output known | | `make gls` (Icarus) |
 | gate-level top-level test, 4 links, the laid-out units as netlists in the RTL top | `smoke` passes with 4 `fc_ingress` netlists (5,260 cells each), `fc_coinc_prompt` (3,346) and `fc_coinc_delayed` (4,806) | one top-level test passes | `make gls` (Verilator) |
-| histogram cache models | 5.69 M and 3.81 M states, no error | | `make model` |
+| histogram cache models | 5.69 M and 3.81 M states, no error, 56 to 60 s and 134 to 200 s on two threads | under 5 min each | `make model` |
 | line and branch coverage of `rtl/` | 96.6 % of lines, 97.9 % of branches; 101 of 109 cover points hit, 8 waived with reasons | 90 % | `make coverage` |
 | formal proofs | 23 of 23 pass: 16 complete proofs, 1 bounded at 24 cycles, 6 cover runs | | `make formal` |
 | mutants | 27 killed, 3 proved equivalent, none waived, of 30 | | `make mutants` |

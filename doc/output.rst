@@ -88,9 +88,19 @@ Writes and publication
 A closed beat goes into a two-entry issue queue, whose head drives AW and W at once. Either
 handshake may complete first, and the entry leaves when both have. At the same time the beat's
 response record (end position, number of event records, marker flags, address) goes into a
-32-entry outstanding queue. Placement stops for the cycle whenever either queue is full, so at most
-32 list-mode writes are in flight. With full beats and a memory latency of 128 cycles (300 ns) this
-allows about 0.93 records per cycle, against the 0.61 records per cycle of 260 M events/s.
+64-entry outstanding queue held in a RAM (``fc_ram_1r1w``). Placement stops for the cycle whenever
+either queue is full, so at most 64 list-mode writes are in flight.
+
+The RAM is read in every cycle at the entry that will be at the head in the next cycle, which lets
+a response be taken in every cycle. A record written to that same entry in the same cycle reads
+back as the old word. It is therefore also kept in a register, which stands in for the RAM output
+in the next cycle.
+
+A write spends about 150 cycles in the outstanding queue against a memory latency of 128 cycles
+(300 ns) with up to 24 cycles of jitter, because responses on one ID return in order. Full beats
+then allow about 1.7 records per cycle. Placement, at one record per cycle (425 M records/s), is
+the limit of list mode. A take-all scan at 380 Mcps with a 4 ns window produces about 0.87 records
+per cycle.
 
 Every list-mode write uses ``ListModeId``, so B responses return in issue order. Each response
 pops the outstanding queue and sets ``write_lap_o`` and ``write_offset_o`` to the end position of
@@ -184,7 +194,7 @@ Assertions
    * - ``fc_listmode``
      - the write position stays inside the ring and at most ``RING_SIZE`` ahead of ``RING_READ``,
        the published pointer never passes the write position, every B response has an outstanding
-       write, AW addresses are 32-byte aligned, a waiting marker is never popped
+       write, at most 64 writes are outstanding, AW addresses are 32-byte aligned, a waiting marker is never popped
    * - ``fc_axi_mux``
      - W taken only from the source at the head of the order queue, per-source pending counts
        match the queue, B IDs are one of the two write IDs, R IDs are below 32, the units are

@@ -48,7 +48,9 @@ module fc_listmode
   localparam int unsigned EventCountW = $clog2(RecordsPerBeat + 1);
   localparam int unsigned InDepth = 2;
   localparam int unsigned IssueDepth = 2;
-  localparam int unsigned OutstandingDepth = 32;
+  localparam int unsigned OutstandingDepth = 64;
+  localparam int unsigned OutstandingPtrW = $clog2(OutstandingDepth);
+  localparam int unsigned OutstandingCountW = $clog2(OutstandingDepth + 1);
   localparam int unsigned MinRingBytes = 64;
   localparam int unsigned NsLsb = $clog2(LsbPerNs);
   localparam int unsigned TimeNsW = RecordW - 3 - TofW - 2 * CrystalW;
@@ -72,6 +74,8 @@ module fc_listmode
     logic                   release_switch;
     addr_t                  addr;
   } outstanding_t;
+
+  localparam int unsigned OutstandingW = $bits(outstanding_t);
 
   logic alive_q;
 
@@ -429,31 +433,71 @@ module fc_listmode
   end
 
   // writes awaiting their responses, in ring order
-  logic         outstanding_valid;
-  outstanding_t response_info;
-  logic         response;
+  logic         [  OutstandingPtrW-1:0] outstanding_write_q;
+  logic         [  OutstandingPtrW-1:0] outstanding_read_q;
+  logic         [  OutstandingPtrW-1:0] outstanding_read_next;
+  logic         [OutstandingCountW-1:0] outstanding_count_q;
+  logic                                 outstanding_full_q;
+  logic                                 outstanding_valid;
+  logic         [     OutstandingW-1:0] outstanding_word;
+  logic                                 outstanding_bypass_q;
+  outstanding_t                         outstanding_bypass_info_q;
+  outstanding_t                         response_info;
+  logic                                 response;
 
   assign b_ready_o = alive_q;
-  assign response  = b_valid_i && b_ready_o;
+  assign response = b_valid_i && b_ready_o;
+  assign outstanding_ready = !outstanding_full_q;
+  assign outstanding_valid = (outstanding_count_q != '0);
+  assign outstanding_read_next = outstanding_read_q + OutstandingPtrW'(response);
 
-  fc_fifo #(
-      .T    (outstanding_t),
-      .Depth(OutstandingDepth)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_write_q <= '0;
+      outstanding_read_q  <= '0;
+      outstanding_count_q <= '0;
+      outstanding_full_q  <= 1'b0;
+    end else begin
+      outstanding_write_q <= outstanding_write_q + OutstandingPtrW'(close);
+      outstanding_read_q <= outstanding_read_next;
+      outstanding_count_q <= outstanding_count_q + OutstandingCountW'(close) -
+          OutstandingCountW'(response);
+      outstanding_full_q <= (outstanding_count_q + OutstandingCountW'(close) -
+          OutstandingCountW'(response)) == OutstandingCountW'(OutstandingDepth);
+    end
+  end
+
+  // The head is read every cycle at the entry that will be the head next cycle. A write to that
+  // same entry returns the old word from the RAM, so the written info is kept beside it instead.
+  fc_ram_1r1w #(
+      .Depth(OutstandingDepth),
+      .Width(OutstandingW)
   ) u_outstanding (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (close),
-      .in_ready_o (outstanding_ready),
-      .in_data_i  (closed_info),
-      .out_valid_o(outstanding_valid),
-      .out_ready_i(response),
-      .out_data_o (response_info),
-      // occupancy is not needed
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .clk_i       (clk_i),
+      .write_i     (close),
+      .write_addr_i(outstanding_write_q),
+      .write_data_i(closed_info),
+      .read_i      (1'b1),
+      .read_addr_i (outstanding_read_next),
+      .read_data_o (outstanding_word)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_bypass_q <= 1'b0;
+    end else begin
+      outstanding_bypass_q <= close && (outstanding_write_q == outstanding_read_next);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (close) begin
+      outstanding_bypass_info_q <= closed_info;
+    end
+  end
+
+  assign response_info = outstanding_bypass_q ? outstanding_bypass_info_q :
+      outstanding_t'(outstanding_word);
 
   // publication and response outcome
   logic              published_lap_q;
@@ -585,6 +629,7 @@ module fc_listmode
   `FC_ASSERT_HANDSHAKE(list_w, w_valid_o, w_ready_i, w_o)
   `FC_ASSERT(list_response_expected, b_valid_i |-> outstanding_valid)
   `FC_ASSERT(list_close_room, close |-> issue_ready && outstanding_ready)
+  `FC_ASSERT(list_outstanding_count, outstanding_count_q <= OutstandingCountW'(OutstandingDepth))
   `FC_ASSERT(list_aw_aligned, aw_valid_o |-> aw_o.addr[BeatLsb-1:0] == '0)
   `FC_ASSERT(list_w_strobes, w_valid_o |-> w_o.strb != '0)
   `FC_ASSERT(list_one_record, !(place_event && place_marker))

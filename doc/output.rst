@@ -96,11 +96,11 @@ a response be taken in every cycle. A record written to that same entry in the s
 back as the old word. It is therefore also kept in a register, which stands in for the RAM output
 in the next cycle.
 
-A write spends about 150 cycles in the outstanding queue against a memory latency of 128 cycles
-(300 ns) with up to 24 cycles of jitter, because responses on one ID return in order. Full beats
-then allow about 1.7 records per cycle. Placement, at one record per cycle (425 M records/s), is
-the limit of list mode. A take-all scan at 380 Mcps with a 4 ns window produces about 0.87 records
-per cycle.
+With a memory latency of 128 cycles (300 ns) and up to 24 cycles of jitter, a write spends about
+150 cycles in the outstanding queue, because responses on one ID return in order and a late one
+holds back those behind it. Full beats then allow about 1.7 records per cycle. Placement, at one
+record per cycle (425 M records/s), is the limit of list mode. A take-all scan at 380 Mcps with a
+4 ns window produces 0.82 to 0.87 records per cycle on average and up to 0.96 over 1,000 cycles.
 
 Every list-mode write uses ``ListModeId``, so B responses return in issue order. Each response
 pops the outstanding queue and sets ``write_lap_o`` and ``write_offset_o`` to the end position of
@@ -194,7 +194,8 @@ Assertions
    * - ``fc_listmode``
      - the write position stays inside the ring and at most ``RING_SIZE`` ahead of ``RING_READ``,
        the published pointer never passes the write position, every B response has an outstanding
-       write, at most 64 writes are outstanding, AW addresses are 32-byte aligned, a waiting marker is never popped
+       write, at most 64 writes are outstanding, AW addresses are 32-byte aligned, a waiting
+       marker is never popped
    * - ``fc_axi_mux``
      - W taken only from the source at the head of the order queue, per-source pending counts
        match the queue, B IDs are one of the two write IDs, R IDs are below 32, the units are

@@ -93,8 +93,8 @@ either queue is full, so at most 64 list-mode writes are in flight.
 
 The RAM is read in every cycle at the entry that will be at the head in the next cycle, which lets
 a response be taken in every cycle. A record written to that same entry in the same cycle reads
-back as the old word. It is therefore also kept in a register, which stands in for the RAM output
-in the next cycle.
+back as the old word, and correctly one cycle later. This needs no bypass, because the beat of that
+record cannot reach the memory and be answered in the cycle after it closed.
 
 With a memory latency of 128 cycles (300 ns) and up to 24 cycles of jitter, a write spends about
 150 cycles in the outstanding queue, because responses on one ID return in order and a late one

@@ -440,8 +440,6 @@ module fc_listmode
   logic                                 outstanding_full_q;
   logic                                 outstanding_valid;
   logic         [     OutstandingW-1:0] outstanding_word;
-  logic                                 outstanding_bypass_q;
-  outstanding_t                         outstanding_bypass_info_q;
   outstanding_t                         response_info;
   logic                                 response;
 
@@ -467,8 +465,9 @@ module fc_listmode
     end
   end
 
-  // The head is read every cycle at the entry that will be the head next cycle. A write to that
-  // same entry returns the old word from the RAM, so the written info is kept beside it instead.
+  // The head is read every cycle at the entry that will be the head next cycle. A word written
+  // to that entry in the same cycle reads back one cycle later, which is still in time, because
+  // its beat cannot reach memory and be answered before then.
   fc_ram_1r1w #(
       .Depth(OutstandingDepth),
       .Width(OutstandingW)
@@ -482,22 +481,7 @@ module fc_listmode
       .read_data_o (outstanding_word)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      outstanding_bypass_q <= 1'b0;
-    end else begin
-      outstanding_bypass_q <= close && (outstanding_write_q == outstanding_read_next);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (close) begin
-      outstanding_bypass_info_q <= closed_info;
-    end
-  end
-
-  assign response_info = outstanding_bypass_q ? outstanding_bypass_info_q :
-      outstanding_t'(outstanding_word);
+  assign response_info = outstanding_t'(outstanding_word);
 
   // publication and response outcome
   logic              published_lap_q;
@@ -611,6 +595,15 @@ module fc_listmode
   logic [RingOffsetW:0] write_ahead;
   logic [RingOffsetW:0] published_ahead;
   logic                 marker_blocked;
+  logic                 head_fresh_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_fresh_q <= 1'b0;
+    end else begin
+      head_fresh_q <= close && (outstanding_write_q == outstanding_read_next);
+    end
+  end
 
   assign ring_settled = ring_ok_q && !restart_q && (base_in == base_q) && (size_in == size_q);
   assign write_ahead = ahead_of_read(write_lap_q, write_offset_q);
@@ -629,6 +622,7 @@ module fc_listmode
   `FC_ASSERT_HANDSHAKE(list_w, w_valid_o, w_ready_i, w_o)
   `FC_ASSERT(list_response_expected, b_valid_i |-> outstanding_valid)
   `FC_ASSERT(list_close_room, close |-> issue_ready && outstanding_ready)
+  `FC_ASSERT(list_response_not_fresh, response |-> !head_fresh_q)
   `FC_ASSERT(list_outstanding_count, outstanding_count_q <= OutstandingCountW'(OutstandingDepth))
   `FC_ASSERT(list_aw_aligned, aw_valid_o |-> aw_o.addr[BeatLsb-1:0] == '0)
   `FC_ASSERT(list_w_strobes, w_valid_o |-> w_o.strb != '0)

@@ -367,3 +367,12 @@ known-issues list says so.
      - The interface page states that T lies within 2^47 LSB of module time, and such a switch can
        be cancelled.
      - none for the range; ``switch_cancel`` for the cancel
+   * - R48
+     - At 368 to 385 Mcps with a 4 ns take-all window and both list-mode kinds, the scan produces 0.82
+       to 0.87 records a cycle, but 32 list-mode writes in flight over a round trip of about 150
+       cycles (128 of latency, up to 24 of jitter with in-order responses, and the pipeline) carry
+       only about 0.82. List-mode latency grew through the scan to 3.2 to 4.8 us.
+     - major
+     - The outstanding queue has 64 entries in a register file, read every cycle at the next head.
+       It carries about 1.7 records a cycle, so placement at one record a cycle is the limit.
+     - ``rate_380``, ``list_stall`` (queue full at 64)

@@ -73,7 +73,7 @@ note below the table says otherwise.
 |---|---|---|---|
 | aggregate singles rate without loss, 32 links, full skew | 336 to 352 Mcps, no single lost, largest skew at the ports 1999.4 to 2000.7 ns | 340 Mcps with 2 us skew | `make test` (`rate_340`, seeds 1 to 4) |
 | list-mode latency, later single in to record written | max 2261 ns, mean 0.85 us | 2.5 us | `make test` (`rate_340`) |
-| sort at up to 380 M singles/s, 32 links, full skew, 4 ns take-all window, both list-mode kinds | 368 to 385 Mcps, no single lost; list-mode latency max 3235 to 4786 ns (missed) | 380 M singles/s, 2.5 us | `make test` (`rate_380`, seeds 1 to 4) |
+| sort at up to 380 M singles/s, 32 links, full skew, 4 ns take-all window, both list-mode kinds | 368 to 385 Mcps, no single lost, list-mode latency max 2313 to 2431 ns | 380 M singles/s, 2.5 us | `make test` (`rate_380`, seeds 1 to 4) |
 | list-mode and histogram latency across an epoch and a frame switch | list mode max 2217 ns, histogram max 2452 ns, at 355 to 374 Mcps with 28 to 32 M increments/s | 2.5 us | `make test` (`switch_340_rated`, seeds 1 to 4) |
 | the same with the histogram overloaded 2.5 to 2.9 times (101 to 114 M increments/s) | list mode max 4727 ns, histogram max 5379 ns, within the backlog bound of the interface page, section Histogram | 2.5 us, held up to the rated 40 M increments/s | `make test` (`switch_340`, seeds 1 to 4) |
 | counts after an epoch and a frame switch at full rate | equal to the model at 355 to 374 Mcps | no change | `make test` (`switch_340`) |
@@ -104,13 +104,12 @@ and at full size. The two-core CI figure was measured on an earlier tree, before
 Each entry is a failing test, a missed target, a weakness or a feature not yet built, with its
 reason. A test named here in backquotes does not fail `make test`.
 
+- A response to a list-mode write issued before a ring restart is told apart by one generation bit.
+  Two restarts while writes of the first ring are still outstanding would alias it. No test makes
+  two restarts within one write round trip.
 - `stress_mix`: on seed 6 a switch armed after two cancels, each accepted in the last few cycles
   before its firing, never fires, and the block stays armed and busy. This is a hang and blocks the
   release until it is fixed.
-- `rate_380`: at 368 to 385 Mcps over 32 links with the full skew, a 4 ns take-all window and both
-  list-mode kinds on, no single is lost but list-mode latency reaches 3.2 to 4.8 us against 2.5 us.
-  The scan produces more list-mode records than the 32 writes in flight carry (about 0.93 records
-  per cycle with full beats at a 300 ns memory latency).
 - `hist_worst_latency`: the histogram count latency target is missed. The merge wait (S + 64 ns)
   and one 300 ns memory latency leave about 84 ns for the rest of the path, and an increment queued
   behind 24 fill returns takes longer. The bound derived in `doc/hist.rst` is 2808 ns for an

@@ -376,3 +376,11 @@ known-issues list says so.
      - The outstanding queue has 64 entries in a register file, read every cycle at the next head.
        It carries about 1.7 records a cycle, so placement at one record a cycle is the limit.
      - ``rate_380``, ``list_stall`` (queue full at 64)
+   * - R49
+     - A response to a list-mode write issued before a ring restart was told apart by one generation
+       bit. Software that writes ``RING_BASE_LO``, ``RING_BASE_HI`` and ``RING_SIZE`` in a row
+       restarts the ring two or three times within one write round trip, and a response of the first
+       ring then passed as current and published a pointer into the new ring past what was written.
+     - major
+     - The writes outstanding at a restart are counted, and that many responses are passed over.
+     - ``ring_restart``

@@ -134,6 +134,9 @@ Ring restart and unusable rings
 A change of ``RING_BASE`` or ``RING_SIZE`` restarts the ring one cycle after it is seen. Nothing is
 placed in that cycle, and the write position, the published pointer and the beat buffer are cleared.
 Responses to writes issued before the restart still count their errors, but they are not published.
+The number of writes outstanding at the restart is kept, and because responses return in issue
+order, exactly that many responses are passed over, however many restarts follow before they
+return.
 Note that rewriting ``RING_SIZE`` with its current value clears ``RING_READ`` in the register block
 and is not seen here, so software must change the base or the size to restart the ring.
 

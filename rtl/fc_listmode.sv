@@ -66,7 +66,6 @@ module fc_listmode
 
   // what the response of one write must do
   typedef struct packed {
-    logic                   generation;
     logic                   end_lap;
     offset_t                end_offset;
     logic [EventCountW-1:0] events;
@@ -119,13 +118,10 @@ module fc_listmode
 
   // A change of base or size restarts the ring one cycle later, and nothing is
   // placed in that cycle, so every register already sees the new settings.
-  // Writes issued before the restart carry the old generation and their
-  // responses are not published.
   addr_t                base_q;
   offset_t              size_q;
   logic                 ring_ok_q;
   logic                 restart_q;
-  logic                 generation_q;
   logic    [FlushW-1:0] flush_limit_q;
   addr_t                base_in;
   offset_t              size_in;
@@ -141,16 +137,12 @@ module fc_listmode
       size_q <= '0;
       ring_ok_q <= 1'b0;
       restart_q <= 1'b0;
-      generation_q <= 1'b0;
       flush_limit_q <= '0;
     end else begin
       base_q <= base_in;
       size_q <= size_in;
       ring_ok_q <= (size_q >= RingOffsetW'(MinRingBytes));
       restart_q <= (base_in != base_q) || (size_in != size_q);
-      if (restart_q) begin
-        generation_q <= !generation_q;
-      end
       flush_limit_q <= (cfg_i.flush_cycles == '0) ? '0 : cfg_i.flush_cycles - 1'b1;
     end
   end
@@ -367,7 +359,6 @@ module fc_listmode
   end
 
   always_comb begin
-    closed_info.generation = generation_q;
     closed_info.end_lap = write_lap_d;
     closed_info.end_offset = write_offset_d;
     closed_info.events = buffer_events_q + EventCountW'(place_event);
@@ -465,6 +456,24 @@ module fc_listmode
     end
   end
 
+  // Every entry in the queue at a restart belongs to the old ring, a beat closed in the restart
+  // cycle included. Responses return in issue order, so the next that many are not published,
+  // however many restarts follow before they return.
+  logic [OutstandingCountW-1:0] stale_q;
+  logic                         response_stale;
+
+  assign response_stale = (stale_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_q <= '0;
+    end else if (restart_q) begin
+      stale_q <= outstanding_count_q + OutstandingCountW'(close) - OutstandingCountW'(response);
+    end else if (response && response_stale) begin
+      stale_q <= stale_q - 1'b1;
+    end
+  end
+
   // The head is read every cycle at the entry that will be the head next cycle. A word written
   // to that entry in the same cycle reads back one cycle later, which is still in time, because
   // its beat cannot reach memory and be answered before then.
@@ -508,7 +517,7 @@ module fc_listmode
       if (restart_q) begin
         published_lap_q <= 1'b0;
         published_offset_q <= '0;
-      end else if (response && response_info.generation == generation_q) begin
+      end else if (response && !response_stale) begin
         published_lap_q <= response_info.end_lap;
         published_offset_q <= response_info.end_offset;
       end
@@ -624,6 +633,7 @@ module fc_listmode
   `FC_ASSERT(list_close_room, close |-> issue_ready && outstanding_ready)
   `FC_ASSERT(list_response_not_fresh, response |-> !head_fresh_q)
   `FC_ASSERT(list_outstanding_count, outstanding_count_q <= OutstandingCountW'(OutstandingDepth))
+  `FC_ASSERT(list_stale_in_queue, stale_q <= outstanding_count_q)
   `FC_ASSERT(list_aw_aligned, aw_valid_o |-> aw_o.addr[BeatLsb-1:0] == '0)
   `FC_ASSERT(list_w_strobes, w_valid_o |-> w_o.strb != '0)
   `FC_ASSERT(list_one_record, !(place_event && place_marker))

@@ -104,9 +104,6 @@ and at full size. The two-core CI figure was measured on an earlier tree, before
 Each entry is a failing test, a missed target, a weakness or a feature not yet built, with its
 reason. A test named here in backquotes does not fail `make test`.
 
-- A response to a list-mode write issued before a ring restart is told apart by one generation bit.
-  Two restarts while writes of the first ring are still outstanding would alias it. No test makes
-  two restarts within one write round trip.
 - `stress_mix`: on seed 6 a switch armed after two cancels, each accepted in the last few cycles
   before its firing, never fires, and the block stays armed and busy. This is a hang and blocks the
   release until it is fixed.

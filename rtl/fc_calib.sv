@@ -611,6 +611,9 @@ module fc_calib
   `FC_ASSERT(calib_ack_pulse, switch_ack_o.fired |=> !switch_ack_o.fired)
   `FC_ASSERT(calib_cancel_pulse, switch_ack_o.cancelled |=> !switch_ack_o.cancelled)
   `FC_ASSERT(calib_cancel_or_fire, !(switch_ack_o.fired && switch_ack_o.cancelled))
+  `FC_ASSERT(calib_cancel_keeps_epoch, cancel |=> $stable(epoch_q) && $stable(table_q)
+                                       && !token_pending_q)
+  `FC_ASSERT(calib_arm_finds_idle, $rose(switch_req_i.arm) |-> switch_state_q == SwitchIdle)
   `FC_ASSERT(table_held_free, table_request_i && table_write_i |-> !held_stays)
   `FC_ASSERT(table_notice_first, table_request_i |-> $past(table_notice_i.valid) && $past
                                  (table_notice_i.bank) == table_bank_i)

@@ -159,6 +159,7 @@ module fc_csr_switch
   `FC_ASSERT(switch_cancel_answered, cancel |-> cancel_answer_q && armed_q)
   `FC_ASSERT(switch_cancel_or_fire, !(cancel && switch_ack_i.fired))
   `FC_ASSERT(switch_cancel_pulse, switch_req_o.cancel |=> !switch_req_o.cancel)
+  `FC_ASSERT(switch_cancel_clears, cancel |=> !armed_q && !busy_q && !fired_q && !switch_req_o.arm)
 
   `FC_COVER(cov_switch_cancel, cancel)
   `FC_COVER(cov_switch_cancel_refused, cancel_refused_o)

@@ -367,3 +367,11 @@ known-issues list says so.
      - The interface page states that T lies within 2^47 LSB of module time, and such a switch can
        be cancelled.
      - none for the range; ``switch_cancel`` for the cancel
+   * - R48
+     - A cancel accepted in the cycles before the firing, followed at once by a new arm, might leave
+       the decision stage out of idle so that the new switch never fires.
+     - none
+     - The arm request falls two cycles after the decision, and the decision stage is idle one
+       cycle later, a cycle before the earliest new arm can reach it. Both, and the state that an
+       accepted cancel leaves, are now asserted. No fault was found.
+     - ``switch_cancel_rearm``, ``switch_cancel_race``

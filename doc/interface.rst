@@ -649,7 +649,9 @@ earlier is not cancelled. The outcomes are as follows.
      - none
 
 A cancelled switch leaves ``SWITCH_TIME_*`` and ``SWITCH_NUMBER`` as written, so the same switch can
-be armed again.
+be armed again. ``SWITCH_TIME_*`` and ``SWITCH_NUMBER`` are captured at the arm, and can be written
+for the next switch while one is armed. A ``SWITCH_ARM`` write in the access right after an accepted
+cancel is accepted, and that switch fires and completes like any other.
 
 Interrupts
 ~~~~~~~~~~

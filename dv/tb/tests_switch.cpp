@@ -1521,6 +1521,116 @@ std::string test_cancel_race(const TestArgs& args) {
          std::to_string(first_refused) + ", probe read at " + std::to_string(probe);
 }
 
+// a cancel swept across the firing as above, each followed at once by the arm of a second switch,
+// which must fire and complete. Its time and number are written before the cancel, so that the
+// arm write is the access right after the cancel.
+
+struct CancelRearm {
+  bool cancelled = false;
+  bool rerun = false;
+};
+
+CancelRearm cancel_rearm(const TestArgs& args, long offset, bool expect_cancel) {
+  uint32_t mask = spread_mask(16);
+  Bench bench(args.seed, 16);
+  bench.generator.realistic_calibration = false;
+  bench.start();
+  auto singles = bench.generator.generate(scan_config(60, 8, mask), 0);
+  configure(bench, list_bank(), singles);
+  preload_inactive(bench, moved_table(bench, singles, -40, 16));
+  bench.set_skews(800 * kNs);
+  bench.set_link_enable(mask);
+  int64_t start = bench.scan_start();
+  shift_times(singles, start);
+  bench.queue(singles);
+  while (bench.h.now_time() < start + 2 * kUs) bench.run(16);
+
+  fc::Bank next = list_bank(fc::kHighestEnergy);
+  next.window = 320;
+  next.tof_bins = 6;
+  next.tof_recip = 65536 / 60;
+  next.tof_half = 180;
+  bench.shadow_bank = bench.active_bank;
+  bench.write_shadow_bank(next);
+  const int64_t time = start + 4 * kUs;
+  bench.apb.arm_switch(static_cast<uint64_t>(time) & kTimeMask, regs::kArmTableSwap | regs::kArmGate,
+                       0x3C3);
+  const uint64_t armed = bench.h.cycle;
+  if (!expect_cancel) {
+    bench.model->arm_switch(static_cast<uint64_t>(time) & kTimeMask, true, false, true, 0x3C3);
+  }
+
+  const int64_t second_time = time + 1500 * kNs;
+  const uint64_t second_wrapped = static_cast<uint64_t>(second_time) & kTimeMask;
+  bench.apb.write(regs::kSwitchTimeLo, static_cast<uint32_t>(second_wrapped));
+  bench.apb.write(regs::kSwitchTimeHi, static_cast<uint32_t>(second_wrapped >> 32) & 0xFFFF);
+  bench.apb.write(regs::kSwitchNumber, 0x3C4);
+
+  CancelRearm result;
+  while (bench.h.cycle < armed + static_cast<uint64_t>(offset)) bench.h.step();
+  result.cancelled = cancel_switch(bench, "near the firing");
+  if (result.cancelled != expect_cancel) {
+    result.rerun = true;
+    return result;
+  }
+
+  // a refused cancel leaves the first switch to complete before the second can be armed
+  if (result.cancelled) {
+    bench.apb.write(regs::kSwitchArm, regs::kArmNewFrame);
+  } else {
+    while (bench.apb.transfer(true, regs::kSwitchArm, regs::kArmNewFrame).error) {
+      if (bench.h.now_time() > time + bench.max_skew() + 20 * kUs) fail("first switch never done");
+    }
+  }
+  bench.model->arm_switch(second_wrapped, false, true, false, 0x3C4);
+
+  while (read_status(bench) & regs::kStatusArmed) {
+    if (bench.h.now_time() > second_time + bench.max_skew() + 2 * kUs) {
+      fail("switch armed after the cancel at offset " + std::to_string(offset) + " never fired");
+    }
+    bench.run(8);
+  }
+  while (busy(bench)) {
+    if (bench.h.now_time() > second_time + bench.max_skew() + 20 * kUs) {
+      fail("switch armed after the cancel at offset " + std::to_string(offset) + " never done");
+    }
+    bench.run(16);
+  }
+  if (read_cut(bench) != second_wrapped) fail("CUT_TIME is not the T of the second switch");
+
+  finish(bench);
+  require_fired(bench);
+  std::vector<long> markers = marker_positions(bench);
+  if (markers.size() != (result.cancelled ? 1u : 2u)) {
+    fail("expected " + std::string(result.cancelled ? "one marker" : "two markers") +
+         " with the cancel at offset " + std::to_string(offset));
+  }
+  fc::DecodedRecord last = fc::decode_record(bench.actual_records[markers.back()]);
+  if (last.kind != fc::kRecFrame || last.number != 0x3C4 || last.cut_time != second_wrapped) {
+    fail("frame marker of the second switch");
+  }
+  return result;
+}
+
+std::string test_cancel_rearm(const TestArgs& args) {
+  long probe = static_cast<long>(cancel_race(args, -1, false).probe_offset);
+
+  std::string outcomes;
+  long first_refused = -1;
+  for (long offset = probe - 14; offset <= probe + 3; offset++) {
+    CancelRearm run = cancel_rearm(args, offset, first_refused < 0);
+    if (run.rerun) run = cancel_rearm(args, offset, run.cancelled);
+    if (run.rerun) fail("two runs identical up to the cancel gave different outcomes");
+    outcomes += run.cancelled ? 'C' : 'F';
+    if (!run.cancelled && first_refused < 0) first_refused = offset;
+  }
+  if (first_refused < 0 || outcomes.front() != 'C') {
+    fail("the sweep did not cross the firing (" + outcomes + ")");
+  }
+  return "cancel offsets " + std::to_string(probe - 14) + " to " + std::to_string(probe + 3) +
+         " after arming, each followed by an arm that fired: " + outcomes;
+}
+
 // the probe checker on every calibrated single across table swaps
 
 std::string test_epoch_check(const TestArgs& args) {
@@ -1990,4 +2100,5 @@ void add_switch_tests(std::map<std::string, TestBody>& registry) {
   registry["switch_340_rated"] = test_340_rated;
   registry["switch_cancel"] = test_cancel;
   registry["switch_cancel_race"] = test_cancel_race;
+  registry["switch_cancel_rearm"] = test_cancel_rearm;
 }

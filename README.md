@@ -104,9 +104,12 @@ and at full size. The two-core CI figure was measured on an earlier tree, before
 Each entry is a failing test, a missed target, a weakness or a feature not yet built, with its
 reason. A test named here in backquotes does not fail `make test`.
 
-- `stress_mix`: on seed 6 a switch armed after two cancels, each accepted in the last few cycles
-  before its firing, never fires, and the block stays armed and busy. This is a hang and blocks the
-  release until it is fixed.
+- `stress_mix`: seed 6 fails on its own stimulus. Its random bank after switch 264 asks the
+  histogrammer for more than the memory model's write channel takes (the block accepts about 77 M
+  increments/s against the rated 40 M/s), so the calibration stage falls 4.6 us behind link time.
+  The test's 40 us limit for a switch to complete, and its choice of a late T from model time,
+  assume that the block keeps up, so switch 267 is reported as not done. With the limit raised the
+  switch fires and completes. The switch path itself is checked by `switch_cancel_rearm`.
 - `hist_worst_latency`: the histogram count latency target is missed. The merge wait (S + 64 ns)
   and one 300 ns memory latency leave about 84 ns for the rest of the path, and an increment queued
   behind 24 fill returns takes longer. The bound derived in `doc/hist.rst` is 2808 ns for an

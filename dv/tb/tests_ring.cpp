@@ -138,18 +138,47 @@ void poison(Bench& bench, uint64_t base, uint32_t size) {
   for (uint64_t addr = base; addr < base + size; addr += 8) bench.h.memory.write_u64(addr, kPoison);
 }
 
-// index of the first model record at or after start that matches the word, or npos
-size_t find_word(const std::vector<fc::Record>& expected, size_t start, uint64_t word) {
-  for (size_t i = start; i < expected.size(); i++) {
-    if (expected[i].word == word) return i;
+unsigned kind_of(uint64_t word) {
+  unsigned kind = static_cast<unsigned>((word & ~kLapBit) >> 62);
+  if (kind > fc::kRecDelayed) fail("marker record in a scan without switches");
+  return kind;
+}
+
+// The first ring holds a prefix of the model records and the new ring a run that reaches their
+// end, with nothing repeated between them. Returns the number passed over at the restarts.
+size_t check_order(const std::vector<uint64_t>& expected, const std::vector<uint64_t>& first_ring,
+                   const std::vector<uint64_t>& new_ring, const std::string& kind) {
+  for (size_t i = 0; i < first_ring.size(); i++) {
+    if (i >= expected.size() || first_ring[i] != expected[i]) {
+      fail(kind + " record " + std::to_string(i) + " of the first ring differs from the model");
+    }
   }
-  return std::string::npos;
+  if (new_ring.empty()) {
+    if (first_ring.size() == expected.size()) return 0;
+    fail("no " + kind + " record in the new ring");
+  }
+  auto found = std::find(expected.begin() + static_cast<long>(first_ring.size()), expected.end(),
+                         new_ring.front());
+  if (found == expected.end()) {
+    fail("first " + kind + " record of the new ring is not a later model record");
+  }
+  size_t first = static_cast<size_t>(found - expected.begin());
+  for (size_t i = 0; i < new_ring.size(); i++) {
+    if (first + i >= expected.size() || new_ring[i] != expected[first + i]) {
+      fail(kind + " record " + std::to_string(i) + " of the new ring is out of order or repeated");
+    }
+  }
+  if (first + new_ring.size() != expected.size()) {
+    fail(std::to_string(expected.size() - first - new_ring.size()) + " " + kind +
+         " records missing at the end of the new ring");
+  }
+  return first - first_ring.size();
 }
 
 // The ring is moved to a new base and size in mid-scan by three back-to-back register writes,
-// each of which restarts it, and on even seeds twice more within one memory round trip. The
-// intermediate rings answer every write with SLVERR, so those errors are counted while their
-// writes are outstanding across later restarts.
+// each of which restarts it, and on even seeds twice more within one memory round trip. Writes
+// that are outstanding across the restarts answer with SLVERR, and their errors must be counted
+// although nothing of them is published.
 
 std::string test_ring_restart(const TestArgs& args) {
   const int links = args.links ? args.links : 16;
@@ -204,17 +233,23 @@ std::string test_ring_restart(const TestArgs& args) {
            {final_base, spare_size}, {spare_base, spare_size}}) {
     poison(bench, base, size);
   }
-  bench.h.memory.error_ranges.push_back({low_only, low_only + kRingSize, 2, true, false});
-  bench.h.memory.error_ranges.push_back({final_base + final_size, final_base + kRingSize, 2, true, false});
+  auto& memory = bench.h.memory;
+  memory.error_ranges.push_back({low_only, low_only + kRingSize, 2, true, false});
+  memory.error_ranges.push_back({final_base + final_size, final_base + kRingSize, 2, true, false});
 
   // steady traffic into the first ring
   RestartWatch watch(bench);
   watch.settings.push_back({kRingBase, kRingSize, 0});
-  while (bench.h.memory.list_writes.size() < 300) {
+  while (memory.list_writes.size() < 300) {
     bench.run(64);
     if (bench.h.cycle > 40000) fail("list-mode traffic never started");
   }
   bench.run(2000);
+
+  // The last writes into the first ring fail. The restart comes sooner than the shortest
+  // response, so every one of them is still outstanding then.
+  memory.error_ranges.push_back({kRingBase, kRingBase + kRingSize, 2, true, false});
+  bench.run(60 + 10 * args.seed);
   bench.reader.poll();
   const std::vector<RingRecord> before = bench.reader.records;
   bench.reader.size = 0;
@@ -252,38 +287,14 @@ std::string test_ring_restart(const TestArgs& args) {
   while (quiet < 2000) {
     watch.run(200, 4);
     watch.poll();
-    quiet = bench.h.memory.idle() && watch.records.size() == seen ? quiet + 200 : 0;
+    quiet = memory.idle() && watch.records.size() == seen ? quiet + 200 : 0;
     seen = watch.records.size();
   }
   watch.check_writes(0);
 
-  // the old ring holds the first records in order
-  const auto& expected = bench.model->records();
-  for (size_t i = 0; i < before.size(); i++) {
-    if (i >= expected.size() || (before[i].data & ~kLapBit) != expected[i].word) {
-      fail("record " + std::to_string(i) + " of the first ring differs from the model");
-    }
-  }
-
-  // the new ring holds the last records in order, each once
-  if (watch.records.empty()) fail("nothing published in the new ring");
-  size_t first = find_word(expected, before.size(), watch.records.front().data & ~kLapBit);
-  if (first == std::string::npos) fail("first record of the new ring is not a later model record");
-  for (size_t i = 0; i < watch.records.size(); i++) {
-    if (first + i >= expected.size() ||
-        (watch.records[i].data & ~kLapBit) != expected[first + i].word) {
-      fail("record " + std::to_string(i) + " of the new ring is out of order or duplicated");
-    }
-    if (watch.records[i].write_error) fail("the new ring published a write that failed");
-  }
-  if (first + watch.records.size() != expected.size()) {
-    fail(std::to_string(expected.size() - first - watch.records.size()) +
-         " records missing at the end of the new ring");
-  }
-  const size_t skipped = first - before.size();
-
   // the errors of the intermediate rings are counted although never published
-  const size_t errors = bench.h.memory.error_responses;
+  const size_t errors = memory.error_responses;
+  if (!errors) fail("no failed write was outstanding at the restart");
   bench.reader.records = before;
   bench.reader.records.insert(bench.reader.records.end(), watch.records.begin(),
                               watch.records.end());
@@ -297,6 +308,26 @@ std::string test_ring_restart(const TestArgs& args) {
                             {fc::kCntHistLost, 0},
                             {fc::kCntAxiError, static_cast<uint32_t>(errors)}};
   bench.check(options);
+
+  // prompts and delayeds keep their own order, and the two interleave freely
+  if (watch.records.empty()) fail("nothing published in the new ring");
+  std::vector<uint64_t> expected[2], first_ring[2], new_ring[2];
+  for (const auto& record : bench.model->records()) {
+    if (record.kind > fc::kRecDelayed) fail("the scan produced a marker");
+    expected[record.kind].push_back(record.word);
+  }
+  for (const auto& record : before) {
+    first_ring[kind_of(record.data)].push_back(record.data & ~kLapBit);
+  }
+  for (const auto& record : watch.records) {
+    new_ring[kind_of(record.data)].push_back(record.data & ~kLapBit);
+    if (record.write_error) fail("the new ring published a write that failed");
+  }
+  size_t skipped = 0;
+  for (int kind = 0; kind < 2; kind++) {
+    skipped += check_order(expected[kind], first_ring[kind], new_ring[kind],
+                           kind ? "delayed" : "prompt");
+  }
 
   char summary[200];
   std::snprintf(summary, sizeof summary,

@@ -226,7 +226,7 @@ std::string test_ring_restart(const TestArgs& args) {
   const uint64_t final_base = 0x0130000000ull + (args.seed << 20);
   const uint32_t final_size = 16 * 1024 << (args.seed % 2);
   const uint64_t low_only = (kRingBase & ~0xFFFFFFFFull) | (final_base & 0xFFFFFFFFull);
-  const uint32_t spare_size = 8 * 1024;
+  const uint32_t spare_size = args.seed % 4 ? 8 * 1024 : kRingSize;
   const uint64_t spare_base = final_base + 0x80000;
   for (const auto& [base, size] : std::vector<std::pair<uint64_t, uint32_t>>{
            {low_only, kRingSize}, {final_base, kRingSize}, {final_base, final_size},

@@ -33,7 +33,7 @@ class RestartWatch {
  public:
   explicit RestartWatch(Bench& bench) : bench_(bench) {}
 
-  // the ring as seen from the given cycle on
+  // ring in use from the current cycle on
   void restart(uint64_t base, uint32_t size) {
     settings.push_back({base, size, bench_.h.cycle});
     offset_ = 0;
@@ -99,10 +99,9 @@ class RestartWatch {
   }
 
   // every list-mode write lies in a ring that was valid shortly before its W beat
-  void check_writes(size_t first) const {
+  void check_writes() const {
     const auto& writes = bench_.h.memory.list_writes;
-    for (size_t i = first; i < writes.size(); i++) {
-      const auto& write = writes[i];
+    for (const auto& write : writes) {
       bool inside = false;
       for (size_t k = 0; k < settings.size() && !inside; k++) {
         uint64_t until = k + 1 < settings.size() ? settings[k + 1].cycle + kIssueSlack : UINT64_MAX;
@@ -290,9 +289,9 @@ std::string test_ring_restart(const TestArgs& args) {
     quiet = memory.idle() && watch.records.size() == seen ? quiet + 200 : 0;
     seen = watch.records.size();
   }
-  watch.check_writes(0);
+  watch.check_writes();
 
-  // the errors of the intermediate rings are counted although never published
+  // failed writes are counted although never published
   const size_t errors = memory.error_responses;
   if (!errors) fail("no failed write was outstanding at the restart");
   bench.reader.records = before;

@@ -167,20 +167,21 @@ The following were not run for the release.
    * - check
      - reason
    * - layout of the whole block
-     - At 2 links the block still has about 327,000 cells, because the histogrammer, the register
-       banks and the sorter do not scale with the link count. A design past 40,000 cells is laid
-       out by unit or at reduced size.
-   * - layout of ``fc_csr_banks`` and of the full-size histogrammer
-     - Each is over 40,000 cells. The histogrammer is laid out at 8 lines, 4 fills and 8 pending
-       writes instead.
-   * - placed timing of the worst synthesized path
-     - The path runs from the histogrammer's input ready into the LOR stage's histogram queue,
-       across units that are laid out separately.
+     - At 2 links the block still has 326,724 cells, because the histogrammer, the register banks
+       and the sorter do not scale with the link count, and the machines that run the flow hold
+       about 40,000 cells. The block is laid out by unit instead.
+   * - layout of ``fc_csr_banks``
+     - It has 53,780 cells and no size parameter.
+   * - layout of ``fc_merge``, ``fc_csr_counters``, ``fc_calib``, ``fc_lor``, ``fc_listmode``,
+       ``fc_coinc_history``, ``fc_hist`` at 8 lines and its units
+     - Not run for time. ``fc_coinc_former`` and ``fc_coinc_fov`` were started at a 1 percent core
+       and stopped before detailed routing ended.
+   * - Verilator run of a top-level test on the whole 4-link netlist
+     - It did not verilate within 40 minutes. The laid-out units run as netlists inside the RTL top
+       instead, and the whole netlist runs only the Icarus reset check.
    * - cover points of the unit testbenches in ``make coverage``
      - They are read from the unit builds instead, and the points reached only there are waived
        with their counts.
-   * - ``make ci`` on two cores
-     - It was last timed on an earlier tree.
 
 Mutant analysis
 ---------------

@@ -81,7 +81,8 @@ note below the table says otherwise.
 | histogram count latency, random scans | max 2094 ns at 1 M/s and 40 M/s | 2.5 us | `make test` (`hist_latency`, seeds 1 and 2) |
 | histogram count latency, worst case built from the design | 2581 ns to the write beat (missed), 2808 ns derived bound | 2.5 us | `make test` (`hist_worst_latency`), `doc/hist.rst` |
 | synthesis, full size, slow corner before placement | 578,216 cells, 313,172 um2, worst setup slack +16 ps at 2353 ps | no negative slack | `make synth` |
-| layout by unit at 425 MHz, WC and BC corners | `fc_ingress` (5,099 cells) and `fc_coinc_prompt` (3,782 cells): every net routed, no router DRC violation, WC setup +1009 and +602 ps, WC hold +13.6 and +8.3 ps, BC setup +1354 and +853 ps, BC hold +1.9 and +51.6 ps | every net routed, no DRC, no negative slack | `make pnr` |
+| layout by unit at 425 MHz, WC and BC corners | `fc_coinc_delayed` (5,496 cells), `fc_axi_mux` (7,433) and `fc_coinc_hold` (5,017 and its register file macros): every net routed, no router DRC violation, min and max delays on every port, WC setup +581, +1056 and +614 ps, WC hold +98.7, +102.8 and +85.6 ps, BC setup +868, +1361 and +788 ps, BC hold +51.4, +50.4 and +19.3 ps. `fc_ingress` (5,099) and `fc_coinc_prompt` (3,782) met the same checks under the earlier port constraints | every net routed, no DRC, no negative slack | `make pnr` |
+| layout of the whole block | not laid out (missed): 326,724 cells at 2 links, against about 40,000 that fit in memory | laid out whole at a reduced size | `make synth FC_LINKS=2` |
 | gate-level reset from unknown state, 4-link netlist | every control output known | | `make gls` (Icarus) |
 | gate-level top-level test, 4 links, the laid-out units as netlists in the RTL top | `smoke` passes with 4 `fc_ingress` netlists (5,260 cells each), `fc_coinc_prompt` (3,346) and `fc_coinc_delayed` (4,806) | one top-level test passes | `make gls` (Verilator) |
 | histogram cache models | 5.69 M and 3.81 M states, no error, 56 to 60 s and 134 to 200 s on two threads | under 5 min each | `make model` |
@@ -95,9 +96,13 @@ The full-size cells divide by unit as follows (`make synth`): ingress 169,581 (2
 and banks 87,301 (15 %), histogrammer 84,033 (15 %), sorter 76,045 (13 %), merge 66,915 (12 %), LOR
 34,382, calibration 31,263, list mode 19,314, AXI manager 5,969. The worst synthesized path runs
 from the histogrammer's input ready into the count of the LOR stage's histogram queue, with 16 ps
-of slack before placement. Only `fc_ingress` and `fc_coinc_prompt` have been laid out, each alone
-and at full size. The two-core CI figure was measured on an earlier tree, before the last proofs
-(about 9 minutes of serial proof time) and the last tests were added, and has not been taken again.
+of slack before placement. Units are laid out alone with the parameters listed in `scripts/pnr.sh`: the 4-link merge, counters
+and calibration, and the histogrammer at 8 lines, 4 fills and 8 pending writes, because those are
+the sizes whose cells fit. Units whose ports need more pin sites than a 40 percent core has
+(`fc_coinc_former`, `fc_coinc_fov`, `fc_hist_addr`, `fc_lor`, `fc_hist`) get a sparser core, and
+macro units a 15 or 20 percent core, as set in `syn/config.mk`. Port delays are taken against the
+clock at one of the unit's own flops, because the flops on the other side of each port sit at the
+end of a tree like the unit's own.
 
 ## Known issues
 
@@ -122,12 +127,15 @@ reason. A test named here in backquotes does not fail `make test`.
   remove it.
 - Rewriting the active table bank during a scan faster than one entry per 10 cycles delays the
   singles and back-pressures the links. Nothing is lost.
-- The block is not laid out whole. At 2 links it still has about 327,000 cells, because the
-  histogrammer, the register banks and the sorter do not scale with the link count, and `fc_cdu`
-  passes no reduced size to them. `make pnr` lays out units one at a time, and only `fc_ingress`
-  and `fc_coinc_prompt` have been run to the end. `fc_coinc_hold` stopped in macro placement
-  (MPL-0003) at 40 percent utilization, and the other units that fit have not been run.
-  `fc_csr_banks` (53,900 cells) and the histogrammer are over 40,000 cells each.
+- The block is not laid out whole, after two attempts. At 2 links it still has 326,724 cells, because
+  the histogrammer, the register banks and the sorter do not scale with the link count, and the
+  machines that run the flow hold about 40,000 cells. `make pnr` lays out units instead. Three were
+  run to the end on the present constraints and two on the earlier ones. `fc_coinc_former` was
+  stopped for time at a 1 percent core, after its first run ran out of pin sites. `fc_coinc_fov`
+  passed placement, clock tree and global routing at a 1 percent core, and was stopped in detailed
+  routing, where its large empty die took 11.5 GB, to free memory for synthesis. `fc_merge`,
+  `fc_csr_counters`, `fc_calib`, `fc_lor`, `fc_listmode`, `fc_coinc_history` and the histogrammer
+  units were not run. `fc_csr_banks` (53,780 cells) is too large to lay out alone.
 - The full-size synthesis meets 425 MHz before placement with only 16 ps of setup slack, on the
   path from the histogrammer's input ready into the LOR stage's histogram queue. Placed timing of
   that path has not been measured.

@@ -80,7 +80,7 @@ note below the table says otherwise.
 | histogram increments against 300 ns memory latency | 40 M/s with no link stall cycle | 40 M/s, no stall | `make test` (`hist_rate`) |
 | histogram count latency, random scans | max 2094 ns at 1 M/s and 40 M/s | 2.5 us | `make test` (`hist_latency`, seeds 1 and 2) |
 | histogram count latency, worst case built from the design | 2581 ns to the write beat (missed), 2808 ns derived bound | 2.5 us | `make test` (`hist_worst_latency`), `doc/hist.rst` |
-| synthesis, full size, slow corner before placement | 578,216 cells, 313,172 um2, worst setup slack +16 ps at 2353 ps | no negative slack | `make synth` |
+| synthesis, full size, slow corner before placement | 565,731 cells, 311,802 um2, worst setup slack +363 ps and worst hold slack +47.9 ps at 2353 ps | no negative slack | `make synth` |
 | layout by unit at 425 MHz, WC and BC corners | `fc_coinc_delayed` (5,496 cells), `fc_axi_mux` (7,433) and `fc_coinc_hold` (5,017 and its register file macros): every net routed, no router DRC violation, min and max delays on every port, WC setup +581, +1056 and +614 ps, WC hold +98.7, +102.8 and +85.6 ps, BC setup +868, +1361 and +788 ps, BC hold +51.4, +50.4 and +19.3 ps. `fc_ingress` (5,099) and `fc_coinc_prompt` (3,782) met the same checks under the earlier port constraints | every net routed, no DRC, no negative slack | `make pnr` |
 | layout of the whole block | not laid out (missed): 326,724 cells at 2 links, against about 40,000 that fit in memory | laid out whole at a reduced size | `make synth FC_LINKS=2` |
 | gate-level reset from unknown state, 4-link netlist | every control output known | | `make gls` (Icarus) |
@@ -92,11 +92,15 @@ note below the table says otherwise.
 | CI run on an 8-core machine, clean clone | 39 min 51 s in all (missed), of which mutants 18.7 min; lint, test, elab, formal and coverage about 21 min | 30 min | `.ci/run` (`make ci`) |
 | CI run pinned to 2 cores | 60 min 20 s: lint 38 s, test 26 min, elab 68 s, formal 86 s, coverage 3.5 min, mutants 27 min | under 100 min | `taskset -c 6,7 make ci JOBS=2` |
 
-The full-size cells divide by unit as follows (`make synth`): ingress 169,581 (29 %), registers
-and banks 87,301 (15 %), histogrammer 84,033 (15 %), sorter 76,045 (13 %), merge 66,915 (12 %), LOR
-34,382, calibration 31,263, list mode 19,314, AXI manager 5,969. The worst synthesized path runs
-from the histogrammer's input ready into the count of the LOR stage's histogram queue, with 16 ps
-of slack before placement. Units are laid out alone with the parameters listed in `scripts/pnr.sh`: the 4-link merge, counters
+The full-size cells divide by unit as follows (`make synth`): ingress 169,661 (30 %), registers
+and banks 87,215 (15 %), histogrammer 84,014 (15 %), sorter 76,045 (13 %), merge 66,915 (12 %), LOR
+34,382, calibration 31,258, list mode 6,859, AXI manager 5,969, top level 3,413. The worst
+synthesized path ends in each link's `latest_back_q`, behind a skew setting that fans out unbuffered
+before placement. The timing before placement gives the reset net behind the synchronizer the
+library's 320 ps slew limit, which placement enforces, because its unbuffered 40,000-pin slew would
+otherwise pass through the cut reset paths into the logic that the reset gates.
+
+Units are laid out alone with the parameters listed in `scripts/pnr.sh`: the 4-link merge, counters
 and calibration, and the histogrammer at 8 lines, 4 fills and 8 pending writes, because those are
 the sizes whose cells fit. Units whose ports need more pin sites than a 40 percent core has
 (`fc_coinc_former`, `fc_coinc_fov`, `fc_hist_addr`, `fc_lor`, `fc_hist`) get a sparser core, and
@@ -136,9 +140,6 @@ reason. A test named here in backquotes does not fail `make test`.
   routing, where its large empty die took 11.5 GB, to free memory for synthesis. `fc_merge`,
   `fc_csr_counters`, `fc_calib`, `fc_lor`, `fc_listmode`, `fc_coinc_history` and the histogrammer
   units were not run. `fc_csr_banks` (53,780 cells) is too large to lay out alone.
-- The full-size synthesis meets 425 MHz before placement with only 16 ps of setup slack, on the
-  path from the histogrammer's input ready into the LOR stage's histogram queue. Placed timing of
-  that path has not been measured.
 - The whole 4-link netlist (348,805 cells) does not verilate within 40 minutes, so the gate-level
   top-level test runs mixed-level: the laid-out units (`fc_ingress` on every link, `fc_coinc_prompt`
   and `fc_coinc_delayed`) are netlists inside the RTL top. Only the Icarus reset check runs on the

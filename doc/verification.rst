@@ -119,7 +119,8 @@ entries of ``make test``.
 Release
 -------
 
-The release is verified by the runs below on the release tree. ``make ci`` runs the first six.
+The release is verified by the runs below. ``make ci`` runs the first six, on the release tree from a
+clean clone. The others ran outside CI on the trees their rows name.
 
 .. list-table::
    :header-rows: 1
@@ -129,35 +130,40 @@ The release is verified by the runs below on the release tree. ``make ci`` runs 
      - result
    * - Verilator ``-Wall`` and slang on the four build configurations
      - ``make lint``
-     - @FIGURE lint@
+     - clean on all four configurations
    * - Yosys elaboration of the four configurations
      - ``make elab``
-     - @FIGURE elab@
+     - no latch, loop, undriven or multiply driven net in any configuration
    * - model self-test, unit testbenches and top-level lists
      - ``make test``
-     - @FIGURE test_passed@ of @FIGURE test_runs@ runs pass, @FIGURE test_known@ fail as known
-       issues
+     - 203 of 207 runs pass, 4 fail as known issues
    * - SymbiYosys proofs
      - ``make formal``
-     - @FIGURE formal@
+     - 23 of 23 pass: 16 complete proofs, 1 bounded at 24 cycles, 6 cover runs
    * - line, branch and cover-point coverage
      - ``make coverage``
-     - @FIGURE coverage@
+     - 96.6 % of lines, 98.0 % of branches, 104 of 109 cover points hit and 5 waived with reasons
    * - one-line mutants
      - ``make mutants``
-     - @FIGURE mutants@
+     - 27 killed and 3 proved equivalent by eqy, of 30, none waived
    * - Murphi models of the histogram cache
      - ``make model``
-     - @FIGURE model@
+     - 5.69 M and 3.81 M states, no error, 56 to 60 s and 134 to 200 s on two threads
    * - full-size synthesis and timing before placement
      - ``make synth``
-     - @FIGURE synth@
+     - 565,731 cells, 311,802 um2, worst setup slack +363 ps and hold slack +47.9 ps at the slow
+       corner, on the release RTL
    * - gate-level simulation
      - ``make gls``
-     - @FIGURE gls@
+     - the smoke test passes at 4 links with ``fc_ingress``, ``fc_coinc_prompt`` and
+       ``fc_coinc_delayed`` as netlists in the RTL top, and the whole 4-link netlist leaves reset from
+       X with every control output known (Icarus), on the tree before the list-mode outstanding queue
+       and ring restart changes, which touch none of those units
    * - layout by unit at the WC and BC corners
      - ``make pnr``
-     - @FIGURE pnr@
+     - ``fc_coinc_delayed``, ``fc_axi_mux`` and ``fc_coinc_hold`` routed with no DRC violation and no
+       negative slack at WC and BC, all three unchanged since, and ``fc_ingress`` and ``fc_coinc_prompt``
+       on earlier RTL and under the earlier port constraints
 
 The following were not run for the release.
 

@@ -144,8 +144,11 @@ reason. A test named here in backquotes does not fail `make test`.
   top-level test runs mixed-level: the laid-out units (`fc_ingress` on every link, `fc_coinc_prompt`
   and `fc_coinc_delayed`) are netlists inside the RTL top. Only the Icarus reset check runs on the
   whole netlist.
-- The CI run (`make ci`) takes 39 min 51 s on an 8-core machine against the 30-minute aim, and its two-core
-  time has not been measured on this tree (60 min on an earlier one, against the 100-minute limit).
+- The CI run misses its 30-minute aim, after two attempts. From a clean clone with an empty compiler
+  cache it took 46 min 46 s on 6 cores beside a synthesis run, and 13,465 CPU seconds in all, so
+  8 cores cannot bring it below about 28 minutes. On 2 cores the same CPU time means at least 112
+  minutes, over the 100-minute aim and close to CI's 120-minute limit. Most of it is the mutant
+  stage (7,689 CPU seconds), whose top-level rows each rebuild the full testbench.
 - The cover points of the unit testbenches are not collected into the coverage report. Six
   points of the ingress and the sorter are reached only there, and are waived with their counts
   in `scripts/cover_waivers.txt`.

@@ -148,7 +148,7 @@ clean clone. The others ran outside CI on the trees their rows name.
      - 27 killed and 3 proved equivalent by eqy, of 30, none waived
    * - Murphi models of the histogram cache
      - ``make model``
-     - 5.69 M and 3.81 M states, no error, 56 to 60 s and 134 to 200 s on two threads
+     - 5.69 M and 3.81 M states, no error, 64 s and 162 s
    * - full-size synthesis and timing before placement
      - ``make synth``
      - 565,731 cells, 311,802 um2, worst setup slack +363 ps and hold slack +47.9 ps at the slow

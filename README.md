@@ -85,7 +85,7 @@ note below the table says otherwise.
 | layout of the whole block | not laid out (missed): 326,724 cells at 2 links, against about 40,000 that fit in memory | laid out whole at a reduced size | `make synth FC_LINKS=2` |
 | gate-level reset from unknown state, 4-link netlist | every control output known | | `make gls` (Icarus) |
 | gate-level top-level test, 4 links, the laid-out units as netlists in the RTL top | `smoke` passes with 4 `fc_ingress` netlists (5,260 cells each), `fc_coinc_prompt` (3,346) and `fc_coinc_delayed` (4,806) | one top-level test passes | `make gls` (Verilator) |
-| histogram cache models | 5.69 M and 3.81 M states, no error, 56 to 60 s and 134 to 200 s on two threads | under 5 min each | `make model` |
+| histogram cache models | 5.69 M and 3.81 M states, no error, 64 s and 162 s | under 5 min each | `make model` |
 | line and branch coverage of `rtl/` | 96.6 % of lines, 98.0 % of branches; 104 of 109 cover points hit, 5 waived with reasons | 90 % | `make coverage` |
 | formal proofs | 23 of 23 pass: 16 complete proofs, 1 bounded at 24 cycles, 6 cover runs | | `make formal` |
 | mutants | 27 killed, 3 proved equivalent, none waived, of 30 | at most 2 waived | `make mutants` |

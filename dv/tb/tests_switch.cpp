@@ -1417,18 +1417,16 @@ std::string test_cancel(const TestArgs& args) {
   return summary;
 }
 
-// a cancel swept across the firing cycle. Runs are identical up to the cancel, so a run whose
-// outcome differs from the one its model was told is run again with the other.
+// 16 links of list-mode traffic, a table swap and gate switch armed at T = start + 4 us, and the
+// model told of it unless the cancel is expected to win
 
-struct CancelRace {
-  bool cancelled = false;
-  bool rerun = false;
-  uint64_t probe_offset = 0;
+struct RaceArm {
+  int64_t time;
+  uint64_t armed;
 };
 
-CancelRace cancel_race(const TestArgs& args, long offset, bool expect_cancel) {
+RaceArm arm_race(Bench& bench, bool expect_cancel) {
   uint32_t mask = spread_mask(16);
-  Bench bench(args.seed, 16);
   bench.generator.realistic_calibration = false;
   bench.start();
   auto singles = bench.generator.generate(scan_config(60, 8, mask), 0);
@@ -1455,6 +1453,21 @@ CancelRace cancel_race(const TestArgs& args, long offset, bool expect_cancel) {
   if (!expect_cancel) {
     bench.model->arm_switch(static_cast<uint64_t>(time) & kTimeMask, true, false, true, 0x3C3);
   }
+  return {time, armed};
+}
+
+// a cancel swept across the firing cycle. Runs are identical up to the cancel, so a run whose
+// outcome differs from the one its model was told is run again with the other.
+
+struct CancelRace {
+  bool cancelled = false;
+  bool rerun = false;
+  uint64_t probe_offset = 0;
+};
+
+CancelRace cancel_race(const TestArgs& args, long offset, bool expect_cancel) {
+  Bench bench(args.seed, 16);
+  const auto [time, armed] = arm_race(bench, expect_cancel);
 
   CancelRace race;
   if (offset < 0) {
@@ -1531,34 +1544,8 @@ struct CancelRearm {
 };
 
 CancelRearm cancel_rearm(const TestArgs& args, long offset, bool expect_cancel) {
-  uint32_t mask = spread_mask(16);
   Bench bench(args.seed, 16);
-  bench.generator.realistic_calibration = false;
-  bench.start();
-  auto singles = bench.generator.generate(scan_config(60, 8, mask), 0);
-  configure(bench, list_bank(), singles);
-  preload_inactive(bench, moved_table(bench, singles, -40, 16));
-  bench.set_skews(800 * kNs);
-  bench.set_link_enable(mask);
-  int64_t start = bench.scan_start();
-  shift_times(singles, start);
-  bench.queue(singles);
-  while (bench.h.now_time() < start + 2 * kUs) bench.run(16);
-
-  fc::Bank next = list_bank(fc::kHighestEnergy);
-  next.window = 320;
-  next.tof_bins = 6;
-  next.tof_recip = 65536 / 60;
-  next.tof_half = 180;
-  bench.shadow_bank = bench.active_bank;
-  bench.write_shadow_bank(next);
-  const int64_t time = start + 4 * kUs;
-  bench.apb.arm_switch(static_cast<uint64_t>(time) & kTimeMask, regs::kArmTableSwap | regs::kArmGate,
-                       0x3C3);
-  const uint64_t armed = bench.h.cycle;
-  if (!expect_cancel) {
-    bench.model->arm_switch(static_cast<uint64_t>(time) & kTimeMask, true, false, true, 0x3C3);
-  }
+  const auto [time, armed] = arm_race(bench, expect_cancel);
 
   const int64_t second_time = time + 1500 * kNs;
   const uint64_t second_wrapped = static_cast<uint64_t>(second_time) & kTimeMask;

@@ -185,6 +185,9 @@ The following were not run for the release.
    * - Verilator run of a top-level test on the whole 4-link netlist
      - It did not verilate within 40 minutes. The laid-out units run as netlists inside the RTL top
        instead, and the whole netlist runs only the Icarus reset check.
+   * - ``make ci`` pinned to two cores
+     - A run on the release tree was started and did not complete. From the CPU time of the full run
+       it would take about 112 minutes.
    * - cover points of the unit testbenches in ``make coverage``
      - They are read from the unit builds instead, and the points reached only there are waived
        with their counts.

@@ -66,8 +66,10 @@ Each feature below is wired into `fc_cdu` and exercised by the top-level tests n
 
 ## Measured results
 
-Each target of the requirements is listed beside its figure. Figures are from this tree unless the
-note below the table says otherwise.
+Each target of the requirements is listed beside its figure. Figures are from this tree, except the
+gate-level runs, which ran before the list-mode outstanding queue and ring restart changes (they
+touch none of the netlist units), the layout of `fc_ingress`, which ran on earlier RTL, and the
+2-link cell count of the whole block, taken on an earlier tree.
 
 | figure | value | target | measured by |
 |---|---|---|---|
@@ -90,7 +92,7 @@ note below the table says otherwise.
 | formal proofs | 23 of 23 pass: 16 complete proofs, 1 bounded at 24 cycles, 6 cover runs | | `make formal` |
 | mutants | 27 killed, 3 proved equivalent, none waived, of 30 | at most 2 waived | `make mutants` |
 | CI run, clean clone, empty HOME | 46 min 46 s on 6 of the 8 cores (missed), beside a full-size synthesis on one of them: test and coverage 46.8 min, mutants 45.4 min, formal 11.3 min, lint and elab 2.7 min, run side by side; 13,465 CPU seconds in all | 30 min on 8 cores | `.ci/run` (`make ci`) |
-| CI run pinned to 2 cores | 60 min 20 s: lint 38 s, test 26 min, elab 68 s, formal 86 s, coverage 3.5 min, mutants 27 min | under 100 min | `taskset -c 6,7 make ci JOBS=2` |
+| CI run pinned to 2 cores | not measured on this tree (missed): the run started on it did not complete. The 6-core run's 13,465 CPU seconds put it near 112 min | under 100 min | `taskset -c 2,3 make ci JOBS=2` |
 
 The full-size cells divide by unit as follows (`make synth`): ingress 169,661 (30 %), registers
 and banks 87,215 (15 %), histogrammer 84,014 (15 %), sorter 76,045 (13 %), merge 66,915 (12 %), LOR
@@ -124,7 +126,7 @@ reason. A test named here in backquotes does not fail `make test`.
   behind 24 fill returns takes longer. The bound derived in `doc/hist.rst` is 2808 ns for an
   isolated event, and more for take-all groups (3325 ns for a group of 8 singles, 4904 ns for 16).
 - `unit_hist_latency`: the histogram unit testbench's check of the same worst case against 2.5 us
-  (2598 ns).
+  (2624 to 2629 ns).
 - With the exact history-loss limit of 448 singles, delayed windows at D = 1 us are lost above
   about 380 M singles/s into the sorter (3e-4 of windows at 380 M/s, 12.6 percent at 425 M/s).
   At the rated load, about 204 M/s reach the sorter and none is lost. A 1,024-entry ring would
@@ -146,9 +148,10 @@ reason. A test named here in backquotes does not fail `make test`.
   whole netlist.
 - The CI run misses its 30-minute aim, after two attempts. From a clean clone with an empty compiler
   cache it took 46 min 46 s on 6 cores beside a synthesis run, and 13,465 CPU seconds in all, so
-  8 cores cannot bring it below about 28 minutes. On 2 cores the same CPU time means at least 112
-  minutes, over the 100-minute aim and close to CI's 120-minute limit. Most of it is the mutant
-  stage (7,689 CPU seconds), whose top-level rows each rebuild the full testbench.
-- The cover points of the unit testbenches are not collected into the coverage report. Six
-  points of the ingress and the sorter are reached only there, and are waived with their counts
+  8 cores cannot bring it below about 28 minutes. The same CPU time on 2 cores means about 112
+  minutes, over the 100-minute aim and close to CI's 120-minute limit, and a 2-core run of this tree
+  has not completed. Most of it is the mutant stage (7,689 CPU seconds), whose top-level rows each
+  rebuild the full testbench.
+- The cover points of the unit testbenches are not collected into the coverage report. Five
+  points of the ingress are reached only there, and are waived with their counts
   in `scripts/cover_waivers.txt`.

@@ -161,9 +161,8 @@ clean clone. The others ran outside CI on the trees their rows name.
        and ring restart changes, which touch none of those units
    * - layout by unit at the WC and BC corners
      - ``make pnr``
-     - ``fc_coinc_delayed``, ``fc_axi_mux``, ``fc_coinc_hold`` and ``fc_coinc_prompt`` routed with no
-       DRC violation and no negative slack at WC and BC, all four unchanged since, and ``fc_ingress``
-       on earlier RTL and under the earlier port constraints
+     - ``fc_coinc_delayed``, ``fc_axi_mux``, ``fc_coinc_hold``, ``fc_coinc_prompt`` and ``fc_ingress``
+       routed with no DRC violation and no negative slack at WC and BC, on the release RTL
 
 The following were not run for the release.
 

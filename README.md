@@ -68,8 +68,8 @@ Each feature below is wired into `fc_cdu` and exercised by the top-level tests n
 
 Each target of the requirements is listed beside its figure. Figures are from this tree, except the
 gate-level runs, which ran before the list-mode outstanding queue and ring restart changes (they
-touch none of the netlist units), the layout of `fc_ingress`, which ran on earlier RTL, and the
-2-link cell count of the whole block, taken on an earlier tree.
+touch none of the netlist units), and the 2-link cell count of the whole block, taken on an earlier
+tree.
 
 | figure | value | target | measured by |
 |---|---|---|---|
@@ -83,7 +83,7 @@ touch none of the netlist units), the layout of `fc_ingress`, which ran on earli
 | histogram count latency, random scans | max 2094 ns at 1 M/s and 40 M/s | 2.5 us | `make test` (`hist_latency`, seeds 1 and 2) |
 | histogram count latency, worst case built from the design | 2581 ns to the write beat (missed), 2808 ns derived bound | 2.5 us | `make test` (`hist_worst_latency`), `doc/hist.rst` |
 | synthesis, full size, slow corner before placement | 565,731 cells, 311,802 um2, worst setup slack +363 ps and worst hold slack +47.9 ps at 2353 ps | no negative slack | `make synth` |
-| layout by unit at 425 MHz, WC and BC corners | `fc_coinc_delayed` (5,496 cells), `fc_axi_mux` (7,433), `fc_coinc_hold` (5,017 and its register file macros) and `fc_coinc_prompt` (3,645): every net routed, no router DRC violation, min and max delays on every port, WC setup +581, +1056, +614 and +708 ps, WC hold +98.7, +102.8, +85.6 and +100.5 ps, BC setup +868, +1361, +788 and +836 ps, BC hold +51.4, +50.4, +19.3 and +51.6 ps. `fc_ingress` (5,099) met the same checks on earlier RTL and under the earlier port constraints | every net routed, no DRC, no negative slack | `make pnr` |
+| layout by unit at 425 MHz, WC and BC corners | `fc_coinc_delayed` (5,496 cells), `fc_axi_mux` (7,433), `fc_coinc_hold` (5,017 and its register file macros), `fc_coinc_prompt` (3,645) and `fc_ingress` (5,939): every net routed, no router DRC violation, min and max delays on every port, WC setup +581, +1056, +614, +708 and +787 ps, WC hold +98.7, +102.8, +85.6, +100.5 and +58.2 ps, BC setup +868, +1361, +788, +836 and +1250 ps, BC hold +51.4, +50.4, +19.3, +51.6 and +3.4 ps | every net routed, no DRC, no negative slack | `make pnr` |
 | layout of the whole block | not laid out (missed): 326,724 cells at 2 links, against about 40,000 that fit in memory | laid out whole at a reduced size | `make synth FC_LINKS=2` |
 | gate-level reset from unknown state, 4-link netlist | every control output known | | `make gls` (Icarus) |
 | gate-level top-level test, 4 links, the laid-out units as netlists in the RTL top | `smoke` passes with 4 `fc_ingress` netlists (5,260 cells each), `fc_coinc_prompt` (3,346) and `fc_coinc_delayed` (4,806) | one top-level test passes | `make gls` (Verilator) |
@@ -135,8 +135,8 @@ reason. A test named here in backquotes does not fail `make test`.
   singles and back-pressures the links. Nothing is lost.
 - The block is not laid out whole, after two attempts. At 2 links it still has 326,724 cells, because
   the histogrammer, the register banks and the sorter do not scale with the link count, and the
-  machines that run the flow hold about 40,000 cells. `make pnr` lays out units instead. Four were
-  run to the end on the present RTL and constraints, and `fc_ingress` on earlier ones. `fc_coinc_former` was
+  machines that run the flow hold about 40,000 cells. `make pnr` lays out units instead. Five were
+  run to the end. `fc_coinc_former` was
   stopped for time at a 1 percent core, after its first run ran out of pin sites. `fc_coinc_fov`
   passed placement, clock tree and global routing at a 1 percent core, and was stopped in detailed
   routing, where its large empty die took 11.5 GB, to free memory for synthesis. `fc_merge`,

@@ -3,7 +3,11 @@ module fc_cdu
 #(
     parameter int unsigned NumLinks = 32,
     parameter bit HistEn = 1'b1,
-    parameter bit DelayedEn = 1'b1
+    parameter bit DelayedEn = 1'b1,
+    parameter int unsigned HistCacheLines = HistLines,
+    parameter int unsigned HistMaxFills = 24,
+    parameter int unsigned HistPendingDepth = 32,
+    parameter int unsigned HistInputDepth = 16
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -327,7 +331,12 @@ module fc_cdu
   );
 
   if (HistEn) begin : g_hist
-    fc_hist u_hist (
+    fc_hist #(
+        .Lines       (HistCacheLines),
+        .MaxFills    (HistMaxFills),
+        .PendingDepth(HistPendingDepth),
+        .InputDepth  (HistInputDepth)
+    ) u_hist (
         .clk_i        (clk_i),
         .rst_ni       (rst_n),
         .in_valid_i   (hist_valid),

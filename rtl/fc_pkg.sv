@@ -221,6 +221,58 @@ package fc_pkg;
     span_entry_t [SpanEntries-1:0] span;
   } bank_cfg_t;
 
+  // per-bank settings of each unit
+  typedef struct packed {logic pileup_reject;} calib_bank_t;
+
+  typedef struct packed {
+    logic [WindowW-1:0] window;
+    logic [DelayW-1:0]  delay;
+    policy_e            policy;
+  } coinc_bank_t;
+
+  typedef struct packed {
+    logic                   list_prompt_en;
+    logic                   list_delayed_en;
+    logic                   hist_prompt_en;
+    logic                   hist_delayed_en;
+    logic [RadialHalfW-1:0] radial_half;
+    logic [TofHalfW-1:0]    tof_half;
+    logic [TofRecipW-1:0]   tof_recip;
+    logic [TofBinsW-1:0]    tof_bins;
+  } lor_bank_t;
+
+  typedef struct packed {
+    addr_t              hist_prompt_base;
+    addr_t              hist_delayed_base;
+    logic [StrideW-1:0] stride_plane;
+    logic [StrideW-1:0] stride_view;
+    logic [StrideW-1:0] stride_radial;
+  } hist_bank_t;
+
+  // banked tables kept in their units
+  localparam int unsigned TableWordW = 7;
+
+  typedef enum logic {
+    BankTableFov  = 1'b0,
+    BankTableSpan = 1'b1
+  } bank_table_e;
+
+  // one word access per cycle; the read side is combinational
+  typedef struct packed {
+    logic                  write;
+    logic                  bank;
+    bank_table_e           target;
+    logic [TableWordW-1:0] index;
+    logic [ApbDataW-1:0]   data;
+    logic [ApbDataW/8-1:0] strb;
+  } table_bus_t;
+
+  // copy of the source bank into the other one
+  typedef struct packed {
+    logic valid;
+    logic source;
+  } bank_copy_t;
+
   // settings that are not banked
   typedef struct packed {
     logic [MaxLinks-1:0] link_enable;
@@ -398,6 +450,17 @@ package fc_pkg;
   } irq_e;
 
   localparam int unsigned NumIrqs = 8;
+
+  // bytes of a register write
+  function automatic logic [ApbDataW-1:0] strobe_merge(input logic [ApbDataW-1:0] old_word,
+                                                       input logic [ApbDataW-1:0] data,
+                                                       input logic [ApbDataW/8-1:0] strb);
+    logic [ApbDataW-1:0] result;
+    for (int unsigned byte_index = 0; byte_index < ApbDataW / 8; byte_index++) begin
+      result[byte_index*8+:8] = strb[byte_index] ? data[byte_index*8+:8] : old_word[byte_index*8+:8];
+    end
+    return result;
+  endfunction
 
   // modulo 2^48 order by the sign of the difference
   function automatic logic time_before(input time_t a, input time_t b);

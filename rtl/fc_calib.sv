@@ -9,7 +9,7 @@ module fc_calib
     input  raw_single_t         in_i,
     output logic                in_ready_o,
     input  wmark_t              in_wmark_i,
-    input  bank_cfg_t     [1:0] bank_i,
+    input  calib_bank_t   [1:0] bank_i,
     input  switch_req_t         switch_req_i,
     output switch_ack_t         switch_ack_o,
     input  table_notice_t       table_notice_i,
@@ -596,9 +596,8 @@ module fc_calib
   assign count_window_o = count_step_t'(count_window_q);
   assign count_reorder_o = count_step_t'(count_reorder_q);
 
-  // only pile-up reject is read from the banks, and the product fraction is dropped
-  assign unused_inputs = ^{bank_i, table_addr_i, slot6_q.bank, entry3_q.reserved,
-                           product_q[GainFrac-1:0]};
+  // the product fraction is dropped
+  assign unused_inputs = ^{table_addr_i, slot6_q.bank, entry3_q.reserved, product_q[GainFrac-1:0]};
 
   `FC_ASSERT_HANDSHAKE(calib_in, in_valid_i, in_ready_o, in_i)
   `FC_ASSERT_HANDSHAKE(calib_out, out_valid_o, out_ready_i, out_o)

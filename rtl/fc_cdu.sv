@@ -89,7 +89,10 @@ module fc_cdu
 
   // configuration buses
   global_cfg_t                    global_cfg;
-  bank_cfg_t     [           1:0] bank_cfg;
+  calib_bank_t   [           1:0] calib_bank;
+  coinc_bank_t   [           1:0] coinc_bank;
+  lor_bank_t     [           1:0] lor_bank;
+  hist_bank_t    [           1:0] hist_bank;
   switch_req_t                    switch_req;
   switch_ack_t                    switch_ack;
   logic          [SwitchNumW-1:0] switch_number;
@@ -99,7 +102,13 @@ module fc_cdu
   logic                           hist_released;
   logic                           frame_done;
 
-  // table access
+  // fov and span tables
+  table_bus_t                     table_bus;
+  bank_copy_t                     table_copy;
+  logic          [  ApbDataW-1:0] fov_read;
+  logic          [  ApbDataW-1:0] span_read;
+
+  // calibration table access
   table_notice_t                  table_notice;
   logic                           table_request;
   logic                           table_write;
@@ -237,7 +246,7 @@ module fc_cdu
       .in_i           (merged_single),
       .in_ready_o     (merged_ready),
       .in_wmark_i     (merged_wmark),
-      .bank_i         (bank_cfg),
+      .bank_i         (calib_bank),
       .switch_req_i   (switch_req),
       .switch_ack_o   (switch_ack),
       .table_notice_i (table_notice),
@@ -270,7 +279,7 @@ module fc_cdu
       .in_i                (cal_item),
       .in_ready_o          (cal_ready),
       .in_wmark_i          (cal_wmark),
-      .bank_i              (bank_cfg),
+      .bank_i              (coinc_bank),
       .switch_req_i        (switch_req),
       .active_epoch_i      (active_epoch),
       .out_valid_o         (event_valid),
@@ -279,7 +288,10 @@ module fc_cdu
       .count_prompt_over_o (unit_count.prompt_over),
       .count_delayed_over_o(unit_count.delayed_over),
       .count_history_lost_o(unit_count.history_lost),
-      .count_fov_reject_o  (unit_count.fov_reject)
+      .count_fov_reject_o  (unit_count.fov_reject),
+      .table_bus_i         (table_bus),
+      .table_copy_i        (table_copy),
+      .fov_read_o          (fov_read)
   );
 
   fc_lor u_lor (
@@ -288,7 +300,7 @@ module fc_cdu
       .in_valid_i     (event_valid),
       .in_i           (event_item),
       .in_ready_o     (event_ready),
-      .bank_i         (bank_cfg),
+      .bank_i         (lor_bank),
       .list_valid_o   (list_valid),
       .list_o         (list_item),
       .list_ready_i   (list_ready),
@@ -298,7 +310,10 @@ module fc_cdu
       .count_radial_o (unit_count.radial_reject),
       .count_ring_o   (unit_count.ring_reject),
       .count_prompt_o (unit_count.prompts),
-      .count_delayed_o(unit_count.delayeds)
+      .count_delayed_o(unit_count.delayeds),
+      .table_bus_i    (table_bus),
+      .table_copy_i   (table_copy),
+      .span_read_o    (span_read)
   );
 
   fc_listmode u_listmode (
@@ -342,7 +357,7 @@ module fc_cdu
         .in_valid_i   (hist_valid),
         .in_i         (hist_item),
         .in_ready_o   (hist_ready),
-        .bank_i       (bank_cfg),
+        .bank_i       (hist_bank),
         .cfg_i        (global_cfg),
         .aw_valid_o   (hist_aw_valid),
         .aw_o         (hist_aw),
@@ -388,7 +403,7 @@ module fc_cdu
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_hist;
     assign unused_hist = ^{hist_valid, hist_item, hist_aw_ready, hist_w_ready, hist_b_valid,
-                           hist_b, hist_ar_ready, hist_r_valid, hist_r};
+                           hist_b, hist_ar_ready, hist_r_valid, hist_r, hist_bank};
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
@@ -476,7 +491,14 @@ module fc_cdu
       .prdata_o           (apb_prdata_o),
       .pslverr_o          (apb_pslverr_o),
       .global_cfg_o       (global_cfg),
-      .bank_o             (bank_cfg),
+      .calib_bank_o       (calib_bank),
+      .coinc_bank_o       (coinc_bank),
+      .lor_bank_o         (lor_bank),
+      .hist_bank_o        (hist_bank),
+      .table_bus_o        (table_bus),
+      .table_copy_o       (table_copy),
+      .fov_read_i         (fov_read),
+      .span_read_i        (span_read),
       .switch_req_o       (switch_req),
       .switch_ack_i       (switch_ack),
       .switch_number_o    (switch_number),

@@ -10,7 +10,7 @@ module fc_coinc
     input  cal_item_t         in_i,
     output logic              in_ready_o,
     input  wmark_t            in_wmark_i,
-    input  bank_cfg_t   [1:0] bank_i,
+    input  coinc_bank_t [1:0] bank_i,
     input  switch_req_t       switch_req_i,
     input  logic              active_epoch_i,
     output logic              out_valid_o,
@@ -19,7 +19,12 @@ module fc_coinc
     output count_step_t       count_prompt_over_o,
     output count_step_t       count_delayed_over_o,
     output count_step_t       count_history_lost_o,
-    output count_step_t       count_fov_reject_o
+    output count_step_t       count_fov_reject_o,
+
+    // fov table access
+    input  table_bus_t                table_bus_i,
+    input  bank_copy_t                table_copy_i,
+    output logic       [ApbDataW-1:0] fov_read_o
 );
 
   `include "fc_assert.svh"
@@ -27,6 +32,7 @@ module fc_coinc
   localparam int unsigned ClosedDepth = 4;
   localparam int unsigned EngineDepth = 2;
   localparam int unsigned EventDepth = 4;
+  localparam int unsigned FovLanes = DelayedEn ? 2 : 1;
 
   localparam int unsigned ClosedCountW = $clog2(ClosedDepth + 1);
   localparam int unsigned EngineCountW = $clog2(EngineDepth + 1);
@@ -72,15 +78,18 @@ module fc_coinc
   group_t                         prompt_group;
   logic                           prompt_engine_ready;
 
-  // candidates and events
-  logic                           prompt_candidate_valid;
-  event_t                         prompt_candidate;
-  logic                           prompt_candidate_ready;
-  logic                           prompt_checked_valid;
-  event_t                         prompt_checked;
-  logic                           prompt_checked_ready;
+  // candidates, prompt in lane 0 and delayed in lane 1
+  logic        [    FovLanes-1:0] candidate_valid;
+  event_t      [    FovLanes-1:0] candidate;
+  logic        [    FovLanes-1:0] candidate_ready;
+  logic        [    FovLanes-1:0] checked_valid;
+  event_t      [    FovLanes-1:0] checked;
+  logic        [    FovLanes-1:0] checked_ready;
+  logic        [    FovLanes-1:0] reject;
   logic                           prompt_reject;
   logic                           delayed_reject;
+
+  // events
   logic                           prompt_event_valid;
   event_t                         prompt_event;
   logic                           prompt_event_ready;
@@ -217,23 +226,30 @@ module fc_coinc
       .in_valid_i (prompt_group_valid),
       .in_i       (prompt_group),
       .in_ready_o (prompt_engine_ready),
-      .out_valid_o(prompt_candidate_valid),
-      .out_o      (prompt_candidate),
-      .out_ready_i(prompt_candidate_ready)
+      .out_valid_o(candidate_valid[0]),
+      .out_o      (candidate[0]),
+      .out_ready_i(candidate_ready[0])
   );
 
-  fc_coinc_fov u_prompt_fov (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (prompt_candidate_valid),
-      .in_i       (prompt_candidate),
-      .in_ready_o (prompt_candidate_ready),
-      .bank_i     (bank_i),
-      .out_valid_o(prompt_checked_valid),
-      .out_o      (prompt_checked),
-      .out_ready_i(prompt_checked_ready),
-      .reject_o   (prompt_reject)
+  // one fov table serves both engines
+  fc_coinc_fov #(
+      .Lanes(FovLanes)
+  ) u_fov (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .in_valid_i  (candidate_valid),
+      .in_i        (candidate),
+      .in_ready_o  (candidate_ready),
+      .out_valid_o (checked_valid),
+      .out_o       (checked),
+      .out_ready_i (checked_ready),
+      .reject_o    (reject),
+      .table_bus_i (table_bus_i),
+      .table_copy_i(table_copy_i),
+      .table_read_o(fov_read_o)
   );
+
+  assign prompt_reject = reject[0];
 
   fc_fifo #(
       .T    (event_t),
@@ -242,9 +258,9 @@ module fc_coinc
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (prompt_checked_valid),
-      .in_ready_o (prompt_checked_ready),
-      .in_data_i  (prompt_checked),
+      .in_valid_i (checked_valid[0]),
+      .in_ready_o (checked_ready[0]),
+      .in_data_i  (checked[0]),
       .out_valid_o(prompt_event_valid),
       .out_ready_i(prompt_event_ready),
       .out_data_o (prompt_event),
@@ -255,12 +271,6 @@ module fc_coinc
     logic   delayed_group_valid;
     group_t delayed_group;
     logic   delayed_engine_ready;
-    logic   delayed_candidate_valid;
-    event_t delayed_candidate;
-    logic   delayed_candidate_ready;
-    logic   delayed_checked_valid;
-    event_t delayed_checked;
-    logic   delayed_checked_ready;
 
     fc_fifo #(
         .T    (group_t),
@@ -284,23 +294,12 @@ module fc_coinc
         .in_valid_i (delayed_group_valid),
         .in_i       (delayed_group),
         .in_ready_o (delayed_engine_ready),
-        .out_valid_o(delayed_candidate_valid),
-        .out_o      (delayed_candidate),
-        .out_ready_i(delayed_candidate_ready)
+        .out_valid_o(candidate_valid[1]),
+        .out_o      (candidate[1]),
+        .out_ready_i(candidate_ready[1])
     );
 
-    fc_coinc_fov u_delayed_fov (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_valid_i (delayed_candidate_valid),
-        .in_i       (delayed_candidate),
-        .in_ready_o (delayed_candidate_ready),
-        .bank_i     (bank_i),
-        .out_valid_o(delayed_checked_valid),
-        .out_o      (delayed_checked),
-        .out_ready_i(delayed_checked_ready),
-        .reject_o   (delayed_reject)
-    );
+    assign delayed_reject = reject[1];
 
     fc_fifo #(
         .T    (event_t),
@@ -309,9 +308,9 @@ module fc_coinc
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .flush_i    (1'b0),
-        .in_valid_i (delayed_checked_valid),
-        .in_ready_o (delayed_checked_ready),
-        .in_data_i  (delayed_checked),
+        .in_valid_i (checked_valid[1]),
+        .in_ready_o (checked_ready[1]),
+        .in_data_i  (checked[1]),
         .out_valid_o(delayed_event_valid),
         .out_ready_i(delayed_event_ready),
         .out_data_o (delayed_event),

@@ -9,8 +9,8 @@ module fc_coinc_former
     output logic                   in_ready_o,
     input  wmark_t                 in_wmark_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    // only the window and policy fields of the banks are read here
-    input  bank_cfg_t   [     1:0] bank_i,
+    // the delay is read by the history ring
+    input  coinc_bank_t [     1:0] bank_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                   out_valid_o,
     output group_t                 out_o,

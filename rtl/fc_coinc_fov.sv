@@ -1,19 +1,25 @@
 module fc_coinc_fov
   import fc_pkg::*;
-(
-    input  logic            clk_i,
-    input  logic            rst_ni,
-    input  logic            in_valid_i,
-    input  event_t          in_i,
-    output logic            in_ready_o,
+#(
+    parameter int unsigned Lanes = 2
+) (
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  logic   [Lanes-1:0] in_valid_i,
+    input  event_t [Lanes-1:0] in_i,
+    output logic   [Lanes-1:0] in_ready_o,
+    output logic   [Lanes-1:0] out_valid_o,
+    output event_t [Lanes-1:0] out_o,
+    input  logic   [Lanes-1:0] out_ready_i,
+    output logic   [Lanes-1:0] reject_o,
+
+    // table access from the register block
     /* verilator lint_off UNUSEDSIGNAL */
-    // only the fov tables of the banks are read here
-    input  bank_cfg_t [1:0] bank_i,
+    // the upper index bits only address the span table
+    input  table_bus_t                table_bus_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic            out_valid_o,
-    output event_t          out_o,
-    input  logic            out_ready_i,
-    output logic            reject_o
+    input  bank_copy_t                table_copy_i,
+    output logic       [ApbDataW-1:0] table_read_o
 );
 
   `include "fc_assert.svh"
@@ -21,62 +27,103 @@ module fc_coinc_fov
   localparam int unsigned ModuleW = $clog2(Modules);
   localparam int unsigned FovIndexW = 2 * ModuleW;
 
-  logic                   index_valid_q;
-  event_t                 index_event_q;
-  logic   [FovIndexW-1:0] index_q;
-  logic                   out_valid_q;
-  event_t                 out_q;
-  logic   [  ModuleW-1:0] module_a;
-  logic   [  ModuleW-1:0] module_b;
-  logic                   index_ready;
-  logic                   out_free;
-  logic                   accepted;
+  typedef logic [Modules-1:0] row_t;
 
-  assign module_a = in_i.crystal_a[CrystalW-1-:ModuleW];
-  assign module_b = in_i.crystal_b[CrystalW-1-:ModuleW];
+  // two banks of module-pair rows, row the lower module
+  row_t [        1:0][Modules-1:0] table_q;
 
-  assign out_free = !out_valid_q || out_ready_i;
-  assign index_ready = !index_valid_q || out_free;
-  assign in_ready_o = index_ready;
+  logic [ModuleW-1:0]              bus_row;
+  logic                            bus_write;
 
-  // row is the lower module, column the higher
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      index_valid_q <= 1'b0;
-      index_q <= '0;
-    end else if (index_ready) begin
-      index_valid_q <= in_valid_i;
-      index_q <= (module_a < module_b) ? {module_a, module_b} : {module_b, module_a};
+  assign bus_row   = table_bus_i.index[ModuleW-1:0];
+  assign bus_write = table_bus_i.write && table_bus_i.target == BankTableFov;
+
+  // A bus write wins over the copy for its own row, so that a write accepted in the cycle of the
+  // copy is kept.
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    for (genvar row = 0; row < Modules; row++) begin : g_row
+      logic written;
+      logic copied;
+
+      assign written = bus_write && table_bus_i.bank == 1'(bank) && bus_row == ModuleW'(row);
+      assign copied  = table_copy_i.valid && table_copy_i.source != 1'(bank);
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          table_q[bank][row] <= '1;
+        end else if (written) begin
+          table_q[bank][row] <=
+              strobe_merge(table_q[bank][row], table_bus_i.data, table_bus_i.strb);
+        end else if (copied) begin
+          table_q[bank][row] <= table_q[1-bank][row];
+        end
+      end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (index_ready) begin
-      index_event_q <= in_i;
+  assign table_read_o = table_q[table_bus_i.bank][bus_row];
+
+  // lookup lanes
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+    logic                   index_valid_q;
+    event_t                 index_event_q;
+    logic   [FovIndexW-1:0] index_q;
+    logic                   out_valid_q;
+    event_t                 out_q;
+    logic   [  ModuleW-1:0] module_a;
+    logic   [  ModuleW-1:0] module_b;
+    logic                   index_ready;
+    logic                   out_free;
+    logic                   accepted;
+
+    assign module_a = in_i[lane].crystal_a[CrystalW-1-:ModuleW];
+    assign module_b = in_i[lane].crystal_b[CrystalW-1-:ModuleW];
+
+    assign out_free = !out_valid_q || out_ready_i[lane];
+    assign index_ready = !index_valid_q || out_free;
+    assign in_ready_o[lane] = index_ready;
+
+    // row is the lower module, column the higher
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        index_valid_q <= 1'b0;
+        index_q <= '0;
+      end else if (index_ready) begin
+        index_valid_q <= in_valid_i[lane];
+        index_q <= (module_a < module_b) ? {module_a, module_b} : {module_b, module_a};
+      end
     end
+
+    always_ff @(posedge clk_i) begin
+      if (index_ready) begin
+        index_event_q <= in_i[lane];
+      end
+    end
+
+    assign accepted = (index_event_q.kind == ItemToken) ||
+        table_q[index_event_q.epoch][index_q[FovIndexW-1:ModuleW]][index_q[ModuleW-1:0]];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        out_valid_q <= 1'b0;
+      end else if (out_free) begin
+        out_valid_q <= index_valid_q && accepted;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (out_free) begin
+        out_q <= index_event_q;
+      end
+    end
+
+    assign out_valid_o[lane] = out_valid_q;
+    assign out_o[lane] = out_q;
+    assign reject_o[lane] = index_valid_q && out_free && !accepted;
+
+    `FC_ASSERT_HANDSHAKE(fov_out, out_valid_o[lane], out_ready_i[lane], out_o[lane])
   end
 
-  // table lookup
-  assign accepted = (index_event_q.kind == ItemToken) || bank_i[index_event_q.epoch].fov[index_q];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-    end else if (out_free) begin
-      out_valid_q <= index_valid_q && accepted;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (out_free) begin
-      out_q <= index_event_q;
-    end
-  end
-
-  assign out_valid_o = out_valid_q;
-  assign out_o = out_q;
-  assign reject_o = index_valid_q && out_free && !accepted;
-
-  `FC_ASSERT_HANDSHAKE(fov_out, out_valid_o, out_ready_i, out_o)
+  `FC_ASSERT(fov_write_row, bus_write |-> table_bus_i.index < TableWordW'(Modules))
 
 endmodule

@@ -10,8 +10,8 @@ module fc_coinc_history
     input  group_t                 in_i,
     output logic                   in_ready_o,
     /* verilator lint_off UNUSEDSIGNAL */
-    // only the window and delay fields of the banks are read here
-    input  bank_cfg_t   [     1:0] bank_i,
+    // the policy is read by the group former
+    input  coinc_bank_t [     1:0] bank_i,
     input  switch_req_t            switch_req_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                   active_epoch_i,

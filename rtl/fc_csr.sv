@@ -28,7 +28,16 @@ module fc_csr
 
     // settings
     output global_cfg_t       global_cfg_o,
-    output bank_cfg_t   [1:0] bank_o,
+    output calib_bank_t [1:0] calib_bank_o,
+    output coinc_bank_t [1:0] coinc_bank_o,
+    output lor_bank_t   [1:0] lor_bank_o,
+    output hist_bank_t  [1:0] hist_bank_o,
+
+    // fov and span tables
+    output table_bus_t                table_bus_o,
+    output bank_copy_t                table_copy_o,
+    input  logic       [ApbDataW-1:0] fov_read_i,
+    input  logic       [ApbDataW-1:0] span_read_i,
 
     // epoch switch
     output switch_req_t                  switch_req_o,
@@ -72,7 +81,6 @@ module fc_csr
 
   typedef logic [ApbDataW-1:0] word_t;
 
-  localparam int unsigned StrbW = ApbDataW / 8;
   localparam int unsigned BankIndexW = 8;
   localparam int unsigned TableIndexW = CrystalW;
   localparam word_t IdValue = 32'h4643_0100;
@@ -161,15 +169,6 @@ module fc_csr
       return 1'b1;
       default: return 1'b0;
     endcase
-  endfunction
-
-  function automatic word_t merge(input word_t old_word, input word_t data,
-                                  input logic [StrbW-1:0] strb);
-    word_t result;
-    for (int unsigned byte_index = 0; byte_index < StrbW; byte_index++) begin
-      result[byte_index*8+:8] = strb[byte_index] ? data[byte_index*8+:8] : old_word[byte_index*8+:8];
-    end
-    return result;
   endfunction
 
   // registers
@@ -380,7 +379,7 @@ module fc_csr
   // registers change only through apb, so the word read in the setup phase is current
   word_t written;
 
-  assign written = merge(read_data_q, pwdata_i, pstrb_i);
+  assign written = strobe_merge(read_data_q, pwdata_i, pstrb_i);
 
   // table port
   logic setup_read;
@@ -467,7 +466,14 @@ module fc_csr
       .read_index_i (decode_index),
       .read_data_o  (bank_read_data),
       .read_mapped_o(bank_read_mapped),
-      .bank_o       (bank_o)
+      .calib_bank_o (calib_bank_o),
+      .coinc_bank_o (coinc_bank_o),
+      .lor_bank_o   (lor_bank_o),
+      .hist_bank_o  (hist_bank_o),
+      .table_bus_o  (table_bus_o),
+      .table_copy_o (table_copy_o),
+      .fov_read_i   (fov_read_i),
+      .span_read_i  (span_read_i)
   );
 
   // counters

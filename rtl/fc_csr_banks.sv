@@ -23,7 +23,17 @@ module fc_csr_banks
     output logic [  ApbDataW-1:0] read_data_o,
     output logic                  read_mapped_o,
 
-    output bank_cfg_t [1:0] bank_o
+    // settings of each unit
+    output calib_bank_t [1:0] calib_bank_o,
+    output coinc_bank_t [1:0] coinc_bank_o,
+    output lor_bank_t   [1:0] lor_bank_o,
+    output hist_bank_t  [1:0] hist_bank_o,
+
+    // tables held in the sorter and in the lor unit
+    output table_bus_t                table_bus_o,
+    output bank_copy_t                table_copy_o,
+    input  logic       [ApbDataW-1:0] fov_read_i,
+    input  logic       [ApbDataW-1:0] span_read_i
 );
 
   `include "fc_assert.svh"
@@ -55,10 +65,6 @@ module fc_csr_banks
   localparam int unsigned HistPromptBit = 10;
   localparam int unsigned HistDelayedBit = 11;
 
-  // span register fields
-  localparam int unsigned SpanValidBit = 31;
-  localparam int unsigned SpanSegmentLsb = 16;
-
   localparam logic [WindowW-1:0] WindowReset = 10'd256;
   localparam logic [DelayW-1:0] DelayReset = 17'd6400;
   localparam logic [RadialHalfW-1:0] RadialReset = 9'd128;
@@ -66,17 +72,13 @@ module fc_csr_banks
   function automatic bank_cfg_t bank_reset();
     bank_cfg_t bank;
     bank = '0;
-    bank.window = WindowReset;
-    bank.delay = DelayReset;
-    bank.policy = PolicyTakeAll;
-    bank.list_prompt_en = 1'b1;
-    bank.list_delayed_en = 1'b1;
-    bank.radial_half = RadialReset;
-    bank.tof_bins = TofBinsW'(1);
-    bank.fov = '1;
-    for (int k = 0; k < SpanEntries; k++) begin
-      bank.span[k].valid = 1'b1;
-    end
+    bank.coinc.window = WindowReset;
+    bank.coinc.delay = DelayReset;
+    bank.coinc.policy = PolicyTakeAll;
+    bank.lor.list_prompt_en = 1'b1;
+    bank.lor.list_delayed_en = 1'b1;
+    bank.lor.radial_half = RadialReset;
+    bank.lor.tof_bins = TofBinsW'(1);
     return bank;
   endfunction
 
@@ -93,58 +95,34 @@ module fc_csr_banks
         is_fov(index) || is_span(index);
   endfunction
 
-  function automatic word_t span_word(input span_entry_t entry);
-    word_t word;
-    word = '0;
-    word[SpanValidBit] = entry.valid;
-    word[SpanSegmentLsb+:SegmentW] = entry.segment;
-    word[PlaneW-1:0] = entry.plane_base;
-    return word;
-  endfunction
-
   function automatic word_t bank_word(input bank_cfg_t bank, input logic [BankIndexW-1:0] index);
     word_t word;
     word = '0;
     unique case (index)
-      WindowWord: word[WindowW-1:0] = bank.window;
-      DelayWord: word[DelayW-1:0] = bank.delay;
+      WindowWord: word[WindowW-1:0] = bank.coinc.window;
+      DelayWord: word[DelayW-1:0] = bank.coinc.delay;
       ControlWord: begin
-        word[1:0] = bank.policy;
-        word[PileupBit] = bank.pileup_reject;
-        word[ListPromptBit] = bank.list_prompt_en;
-        word[ListDelayedBit] = bank.list_delayed_en;
-        word[HistPromptBit] = bank.hist_prompt_en;
-        word[HistDelayedBit] = bank.hist_delayed_en;
+        word[1:0] = bank.coinc.policy;
+        word[PileupBit] = bank.calib.pileup_reject;
+        word[ListPromptBit] = bank.lor.list_prompt_en;
+        word[ListDelayedBit] = bank.lor.list_delayed_en;
+        word[HistPromptBit] = bank.lor.hist_prompt_en;
+        word[HistDelayedBit] = bank.lor.hist_delayed_en;
       end
-      RadialWord: word[RadialHalfW-1:0] = bank.radial_half;
-      TofHalfWord: word[TofHalfW-1:0] = bank.tof_half;
-      TofRecipWord: word[TofRecipW-1:0] = bank.tof_recip;
-      TofBinsWord: word[TofBinsW-1:0] = bank.tof_bins;
-      PromptBaseLoWord: word = bank.hist_prompt_base[31:0];
-      PromptBaseHiWord: word[AddrW-33:0] = bank.hist_prompt_base[AddrW-1:32];
-      DelayedBaseLoWord: word = bank.hist_delayed_base[31:0];
-      DelayedBaseHiWord: word[AddrW-33:0] = bank.hist_delayed_base[AddrW-1:32];
-      StridePlaneWord: word = bank.stride_plane;
-      StrideViewWord: word = bank.stride_view;
-      StrideRadialWord: word = bank.stride_radial;
-      default: begin
-        if (is_fov(index)) begin
-          word = bank.fov[index[4:0]*Modules+:Modules];
-        end else if (is_span(index)) begin
-          word = span_word(bank.span[index[6:0]]);
-        end
-      end
+      RadialWord: word[RadialHalfW-1:0] = bank.lor.radial_half;
+      TofHalfWord: word[TofHalfW-1:0] = bank.lor.tof_half;
+      TofRecipWord: word[TofRecipW-1:0] = bank.lor.tof_recip;
+      TofBinsWord: word[TofBinsW-1:0] = bank.lor.tof_bins;
+      PromptBaseLoWord: word = bank.hist.hist_prompt_base[31:0];
+      PromptBaseHiWord: word[AddrW-33:0] = bank.hist.hist_prompt_base[AddrW-1:32];
+      DelayedBaseLoWord: word = bank.hist.hist_delayed_base[31:0];
+      DelayedBaseHiWord: word[AddrW-33:0] = bank.hist.hist_delayed_base[AddrW-1:32];
+      StridePlaneWord: word = bank.hist.stride_plane;
+      StrideViewWord: word = bank.hist.stride_view;
+      StrideRadialWord: word = bank.hist.stride_radial;
+      default: word = '0;
     endcase
     return word;
-  endfunction
-
-  function automatic word_t merge(input word_t old_word, input word_t data,
-                                  input logic [ApbDataW/8-1:0] strb);
-    word_t result;
-    for (int unsigned byte_index = 0; byte_index < ApbDataW / 8; byte_index++) begin
-      result[byte_index*8+:8] = strb[byte_index] ? data[byte_index*8+:8] : old_word[byte_index*8+:8];
-    end
-    return result;
   endfunction
 
   bank_cfg_t [1:0] bank_q;
@@ -155,14 +133,12 @@ module fc_csr_banks
     bank_cfg_t state_d;
     logic      selected;
     word_t     control;
-    word_t     span_written;
 
     assign selected = write_i && write_bank_i == 1'(bank);
-    assign control  = merge(bank_word(state_q, ControlWord), write_data_i, write_strb_i);
+    assign control  = strobe_merge(bank_word(state_q, ControlWord), write_data_i, write_strb_i);
 
     always_comb begin
       state_d = state_q;
-      span_written = '0;
       if (copy_i) begin
         if (copy_from_i != 1'(bank)) begin
           state_d = bank_q[copy_from_i];
@@ -170,63 +146,56 @@ module fc_csr_banks
       end else if (selected) begin
         unique case (write_index_i)
           WindowWord:
-          state_d.window = WindowW'(merge(word_t'(state_q.window), write_data_i, write_strb_i));
+          state_d.coinc.window =
+              WindowW'(strobe_merge(word_t'(state_q.coinc.window), write_data_i, write_strb_i));
           DelayWord:
-          state_d.delay = DelayW'(merge(word_t'(state_q.delay), write_data_i, write_strb_i));
+          state_d.coinc.delay =
+              DelayW'(strobe_merge(word_t'(state_q.coinc.delay), write_data_i, write_strb_i));
           ControlWord: begin
-            state_d.policy = policy_e'(control[1:0]);
-            state_d.pileup_reject = control[PileupBit];
-            state_d.list_prompt_en = control[ListPromptBit];
-            state_d.list_delayed_en = control[ListDelayedBit];
-            state_d.hist_prompt_en = control[HistPromptBit];
-            state_d.hist_delayed_en = control[HistDelayedBit];
+            state_d.coinc.policy = policy_e'(control[1:0]);
+            state_d.calib.pileup_reject = control[PileupBit];
+            state_d.lor.list_prompt_en = control[ListPromptBit];
+            state_d.lor.list_delayed_en = control[ListDelayedBit];
+            state_d.lor.hist_prompt_en = control[HistPromptBit];
+            state_d.lor.hist_delayed_en = control[HistDelayedBit];
           end
           RadialWord:
-          state_d.radial_half =
-              RadialHalfW'(merge(word_t'(state_q.radial_half), write_data_i, write_strb_i));
+          state_d.lor.radial_half = RadialHalfW
+              '(strobe_merge(word_t'(state_q.lor.radial_half), write_data_i, write_strb_i));
           TofHalfWord:
-          state_d.tof_half =
-              TofHalfW'(merge(word_t'(state_q.tof_half), write_data_i, write_strb_i));
+          state_d.lor.tof_half =
+              TofHalfW'(strobe_merge(word_t'(state_q.lor.tof_half), write_data_i, write_strb_i));
           TofRecipWord:
-          state_d.tof_recip =
-              TofRecipW'(merge(word_t'(state_q.tof_recip), write_data_i, write_strb_i));
+          state_d.lor.tof_recip =
+              TofRecipW'(strobe_merge(word_t'(state_q.lor.tof_recip), write_data_i, write_strb_i));
           TofBinsWord:
-          state_d.tof_bins =
-              TofBinsW'(merge(word_t'(state_q.tof_bins), write_data_i, write_strb_i));
+          state_d.lor.tof_bins =
+              TofBinsW'(strobe_merge(word_t'(state_q.lor.tof_bins), write_data_i, write_strb_i));
           PromptBaseLoWord:
-          state_d.hist_prompt_base[31:0] =
-              merge(state_q.hist_prompt_base[31:0], write_data_i, write_strb_i);
+          state_d.hist.hist_prompt_base[31:0] =
+              strobe_merge(state_q.hist.hist_prompt_base[31:0], write_data_i, write_strb_i);
           PromptBaseHiWord:
-          state_d.hist_prompt_base[AddrW-1:32] = (AddrW - 32)
-              '(merge(word_t'(state_q.hist_prompt_base[AddrW-1:32]), write_data_i, write_strb_i));
+          state_d.hist.hist_prompt_base[AddrW-1:32] = (AddrW - 32)
+              '(strobe_merge(word_t'(state_q.hist.hist_prompt_base[AddrW-1:32]), write_data_i,
+                             write_strb_i));
           DelayedBaseLoWord:
-          state_d.hist_delayed_base[31:0] =
-              merge(state_q.hist_delayed_base[31:0], write_data_i, write_strb_i);
+          state_d.hist.hist_delayed_base[31:0] =
+              strobe_merge(state_q.hist.hist_delayed_base[31:0], write_data_i, write_strb_i);
           DelayedBaseHiWord:
-          state_d.hist_delayed_base[AddrW-1:32] = (AddrW - 32)
-              '(merge(word_t'(state_q.hist_delayed_base[AddrW-1:32]), write_data_i, write_strb_i));
+          state_d.hist.hist_delayed_base[AddrW-1:32] = (AddrW - 32)
+              '(strobe_merge(word_t'(state_q.hist.hist_delayed_base[AddrW-1:32]), write_data_i,
+                             write_strb_i));
           StridePlaneWord:
-          state_d.stride_plane = merge(state_q.stride_plane, write_data_i, write_strb_i);
+          state_d.hist.stride_plane =
+              strobe_merge(state_q.hist.stride_plane, write_data_i, write_strb_i);
           StrideViewWord:
-          state_d.stride_view = merge(state_q.stride_view, write_data_i, write_strb_i);
+          state_d.hist.stride_view =
+              strobe_merge(state_q.hist.stride_view, write_data_i, write_strb_i);
           StrideRadialWord:
-          state_d.stride_radial = merge(state_q.stride_radial, write_data_i, write_strb_i);
+          state_d.hist.stride_radial =
+              strobe_merge(state_q.hist.stride_radial, write_data_i, write_strb_i);
           default: ;
         endcase
-        for (int unsigned row = 0; row < Modules; row++) begin
-          if (write_index_i == FovWord + BankIndexW'(row)) begin
-            state_d.fov[row*Modules+:Modules] =
-                merge(state_q.fov[row*Modules+:Modules], write_data_i, write_strb_i);
-          end
-        end
-        for (int unsigned entry = 0; entry < SpanEntries; entry++) begin
-          if (write_index_i == SpanWord + BankIndexW'(entry)) begin
-            span_written = merge(span_word(state_q.span[entry]), write_data_i, write_strb_i);
-            state_d.span[entry].valid = span_written[SpanValidBit];
-            state_d.span[entry].segment = span_written[SpanSegmentLsb+:SegmentW];
-            state_d.span[entry].plane_base = span_written[PlaneW-1:0];
-          end
-        end
       end
     end
 
@@ -241,20 +210,50 @@ module fc_csr_banks
     assign bank_q[bank] = state_q;
   end
 
-  assign read_data_o   = bank_word(bank_q[read_bank_i], read_index_i);
+  // table words are read from the unit that holds them, within the same cycle
+  always_comb begin
+    if (is_fov(read_index_i)) begin
+      read_data_o = fov_read_i;
+    end else if (is_span(read_index_i)) begin
+      read_data_o = span_read_i;
+    end else begin
+      read_data_o = bank_word(bank_q[read_bank_i], read_index_i);
+    end
+  end
+
   assign read_mapped_o = bank_mapped(read_index_i);
 
-  // a bin count of 0 is taken as 1
+  // The bus address is taken from the setup-phase decode. During the access phase of a write it
+  // equals the registered write address, because APB holds the address stable.
   always_comb begin
-    bank_o = bank_q;
+    table_bus_o.write = write_i && (is_fov(write_index_i) || is_span(write_index_i));
+    table_bus_o.bank = read_bank_i;
+    table_bus_o.target = is_span(read_index_i) ? BankTableSpan : BankTableFov;
+    table_bus_o.index = is_span(read_index_i) ? read_index_i[TableWordW-1:0] :
+        TableWordW'(read_index_i[4:0]);
+    table_bus_o.data = write_data_i;
+    table_bus_o.strb = write_strb_i;
+  end
+
+  assign table_copy_o.valid  = copy_i;
+  assign table_copy_o.source = copy_from_i;
+
+  // unit settings, a bin count of 0 taken as 1
+  always_comb begin
     for (int bank = 0; bank < 2; bank++) begin
-      if (bank_q[bank].tof_bins == '0) begin
-        bank_o[bank].tof_bins = TofBinsW'(1);
+      calib_bank_o[bank] = bank_q[bank].calib;
+      coinc_bank_o[bank] = bank_q[bank].coinc;
+      lor_bank_o[bank]   = bank_q[bank].lor;
+      hist_bank_o[bank]  = bank_q[bank].hist;
+      if (bank_q[bank].lor.tof_bins == '0) begin
+        lor_bank_o[bank].tof_bins = TofBinsW'(1);
       end
     end
   end
 
   `FC_ASSERT(copy_without_write, copy_i |-> !write_i)
   `FC_ASSERT(write_mapped, write_i |-> bank_mapped(write_index_i))
+  `FC_ASSERT(table_write_address,
+             table_bus_o.write |-> read_index_i == write_index_i && read_bank_i == write_bank_i)
 
 endmodule

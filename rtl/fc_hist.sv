@@ -17,7 +17,7 @@ module fc_hist
     input  lor_event_t        in_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic              in_ready_o,
-    input  bank_cfg_t   [1:0] bank_i,
+    input  hist_bank_t  [1:0] bank_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // only the age limit is used here
     input  global_cfg_t       cfg_i,

@@ -12,7 +12,7 @@ module fc_hist_addr
     // crystals, segment, time and list-mode fields are not needed for the bin
     input  lor_event_t                 in_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  bank_cfg_t  [          1:0] bank_i,
+    input  hist_bank_t [          1:0] bank_i,
     output logic                       out_valid_o,
     input  logic                       out_ready_i,
     output item_kind_e                 out_kind_o,
@@ -44,53 +44,50 @@ module fc_hist_addr
     logic [WordW-1:0] word_addr;
   } out_t;
 
-  logic                           advance;
-  out_t                           last;
-  logic                           last_valid;
-  out_t                           out_q;
-  out_t                           spare_q;
-  logic                           out_valid_q;
-  logic                           spare_valid_q;
-  logic      [        Stages-1:0] valid_q;
-  tag_t      [        Stages-1:0] tag_q;
+  logic                            advance;
+  out_t                            last;
+  logic                            last_valid;
+  out_t                            out_q;
+  out_t                            spare_q;
+  logic                            out_valid_q;
+  logic                            spare_valid_q;
+  logic       [        Stages-1:0] valid_q;
+  tag_t       [        Stages-1:0] tag_q;
 
   // operands
-  logic      [        PlaneW-1:0] plane_q;
-  logic      [         ViewW-1:0] view_q;
-  logic      [       RadialW-1:0] radial_q;
-  logic      [          TofW-1:0] tof_q;
-  logic      [       StrideW-1:0] stride_plane_q;
-  logic      [       StrideW-1:0] stride_view_q;
-  logic      [       StrideW-1:0] stride_radial_q;
-  logic      [         WordW-1:0] base_q;
+  logic       [        PlaneW-1:0] plane_q;
+  logic       [         ViewW-1:0] view_q;
+  logic       [       RadialW-1:0] radial_q;
+  logic       [          TofW-1:0] tof_q;
+  logic       [       StrideW-1:0] stride_plane_q;
+  logic       [       StrideW-1:0] stride_view_q;
+  logic       [       StrideW-1:0] stride_radial_q;
+  logic       [         WordW-1:0] base_q;
 
   // partial products
-  logic      [ PlaneProductW-1:0] plane_low_q;
-  logic      [ PlaneProductW-1:0] plane_high_q;
-  logic      [  ViewProductW-1:0] view_low_q;
-  logic      [  ViewProductW-1:0] view_high_q;
-  logic      [RadialProductW-1:0] radial_low_q;
-  logic      [RadialProductW-1:0] radial_high_q;
-  logic      [          TofW-1:0] tof_2_q;
-  logic      [         WordW-1:0] base_2_q;
+  logic       [ PlaneProductW-1:0] plane_low_q;
+  logic       [ PlaneProductW-1:0] plane_high_q;
+  logic       [  ViewProductW-1:0] view_low_q;
+  logic       [  ViewProductW-1:0] view_high_q;
+  logic       [RadialProductW-1:0] radial_low_q;
+  logic       [RadialProductW-1:0] radial_high_q;
+  logic       [          TofW-1:0] tof_2_q;
+  logic       [         WordW-1:0] base_2_q;
 
   // products, sums and the byte address
-  addr_t                          plane_product_q;
-  addr_t                          view_product_q;
-  addr_t                          radial_product_q;
-  logic      [          TofW-1:0] tof_3_q;
-  logic      [         WordW-1:0] base_3_q;
-  addr_t                          sum_plane_view_q;
-  addr_t                          sum_radial_tof_q;
-  logic      [         WordW-1:0] base_4_q;
-  logic      [         WordW-1:0] index_q;
-  logic      [         WordW-1:0] base_5_q;
-  logic      [         WordW-1:0] word_addr_q;
+  addr_t                           plane_product_q;
+  addr_t                           view_product_q;
+  addr_t                           radial_product_q;
+  logic       [          TofW-1:0] tof_3_q;
+  logic       [         WordW-1:0] base_3_q;
+  addr_t                           sum_plane_view_q;
+  addr_t                           sum_radial_tof_q;
+  logic       [         WordW-1:0] base_4_q;
+  logic       [         WordW-1:0] index_q;
+  logic       [         WordW-1:0] base_5_q;
+  logic       [         WordW-1:0] word_addr_q;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // only the strides and bases of the bank are used
-  bank_cfg_t                      bank;
-  /* verilator lint_on UNUSEDSIGNAL */
+  hist_bank_t                      bank;
 
   assign advance = !spare_valid_q;
   assign in_ready_o = advance;

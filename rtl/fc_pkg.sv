@@ -198,29 +198,6 @@ package fc_pkg;
     logic signed [PlaneW-1:0] plane_base;
   } span_entry_t;
 
-  // one bank of the per-epoch settings
-  typedef struct packed {
-    logic [WindowW-1:0]            window;
-    logic [DelayW-1:0]             delay;
-    policy_e                       policy;
-    logic                          pileup_reject;
-    logic                          list_prompt_en;
-    logic                          list_delayed_en;
-    logic                          hist_prompt_en;
-    logic                          hist_delayed_en;
-    logic [RadialHalfW-1:0]        radial_half;
-    logic [TofHalfW-1:0]           tof_half;
-    logic [TofRecipW-1:0]          tof_recip;
-    logic [TofBinsW-1:0]           tof_bins;
-    addr_t                         hist_prompt_base;
-    addr_t                         hist_delayed_base;
-    logic [StrideW-1:0]            stride_plane;
-    logic [StrideW-1:0]            stride_view;
-    logic [StrideW-1:0]            stride_radial;
-    logic [Modules*Modules-1:0]    fov;
-    span_entry_t [SpanEntries-1:0] span;
-  } bank_cfg_t;
-
   // per-bank settings of each unit
   typedef struct packed {logic pileup_reject;} calib_bank_t;
 
@@ -248,6 +225,14 @@ package fc_pkg;
     logic [StrideW-1:0] stride_view;
     logic [StrideW-1:0] stride_radial;
   } hist_bank_t;
+
+  // scalar settings of one bank, held in the register block
+  typedef struct packed {
+    calib_bank_t calib;
+    coinc_bank_t coinc;
+    lor_bank_t   lor;
+    hist_bank_t  hist;
+  } bank_cfg_t;
 
   // banked tables kept in their units
   localparam int unsigned TableWordW = 7;

@@ -546,7 +546,7 @@ int run_test(const TestCfg& cfg, bool delayed_en) {
       errors++;
     }
   } else {
-    for (int k = 0; k < 2; k++) tick();
+    for (int k = 0; k < 2 || !dut->fov_loaded_o; k++) tick();
   }
 
   size_t next_item = 0;

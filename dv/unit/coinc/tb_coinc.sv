@@ -37,14 +37,46 @@ module tb_coinc
     output logic [CountStepW-1:0]                      count_delayed_over_o,
     output logic [CountStepW-1:0]                      count_history_lost_o,
     output logic [CountStepW-1:0]                      count_fov_reject_o,
-    output logic                                       backlog_o
+    output logic                                       backlog_o,
+    output logic                                       fov_loaded_o
 );
 
   cal_item_t         item;
   wmark_t            wmark;
-  bank_cfg_t   [1:0] bank;
+  coinc_bank_t [1:0] bank;
   switch_req_t       switch_req;
   event_t            out_event;
+  table_bus_t        table_bus;
+  logic              dut_ready;
+
+  // FOV rows are written over the table bus in turn, one a cycle, so that a change of fov_i
+  // reaches the table within 64 cycles. Input is held off until every row is in after a reset.
+  logic        [5:0] fov_row_q;
+  logic              fov_loaded_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fov_row_q <= '0;
+      fov_loaded_q <= 1'b0;
+    end else begin
+      fov_row_q <= fov_row_q + 1'b1;
+      if (fov_row_q == '1) begin
+        fov_loaded_q <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    table_bus = '0;
+    table_bus.write = rst_ni;
+    table_bus.bank = fov_row_q[5];
+    table_bus.target = BankTableFov;
+    table_bus.index = TableWordW'(fov_row_q[4:0]);
+    table_bus.data = fov_i[fov_row_q[5]][fov_row_q[4:0]*Modules+:Modules];
+    table_bus.strb = '1;
+  end
+
+  assign fov_loaded_o = fov_loaded_q;
 
   always_comb begin
     item = '0;
@@ -62,7 +94,6 @@ module tb_coinc
       bank[e].window = window_i[e];
       bank[e].delay = delay_i[e];
       bank[e].policy = policy_e'(policy_i[e]);
-      bank[e].fov = fov_i[e];
     end
     switch_req = '0;
     switch_req.arm = arm_i;
@@ -73,9 +104,9 @@ module tb_coinc
   ) u_dut (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
-      .in_valid_i          (in_valid_i),
+      .in_valid_i          (in_valid_i && fov_loaded_q),
       .in_i                (item),
-      .in_ready_o          (in_ready_o),
+      .in_ready_o          (dut_ready),
       .in_wmark_i          (wmark),
       .bank_i              (bank),
       .switch_req_i        (switch_req),
@@ -86,8 +117,13 @@ module tb_coinc
       .count_prompt_over_o (count_prompt_over_o),
       .count_delayed_over_o(count_delayed_over_o),
       .count_history_lost_o(count_history_lost_o),
-      .count_fov_reject_o  (count_fov_reject_o)
+      .count_fov_reject_o  (count_fov_reject_o),
+      .table_bus_i         (table_bus),
+      .table_copy_i        ('0),
+      .fov_read_o          ()
   );
+
+  assign in_ready_o = dut_ready && fov_loaded_q;
 
   assign out_token_o = out_event.kind == ItemToken;
   assign out_epoch_o = out_event.epoch;

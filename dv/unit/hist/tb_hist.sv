@@ -66,7 +66,7 @@ module tb_hist
 );
 
   lor_event_t        item;
-  bank_cfg_t   [1:0] bank;
+  hist_bank_t  [1:0] bank;
   global_cfg_t       cfg;
   axi_addr_t         aw;
   axi_wdata_t        w;
@@ -95,7 +95,6 @@ module tb_hist
       bank[epoch].stride_radial = stride_radial_i[epoch];
       bank[epoch].hist_prompt_base = prompt_base_i[epoch];
       bank[epoch].hist_delayed_base = delayed_base_i[epoch];
-      bank[epoch].fov = '1;
     end
     cfg = '0;
     cfg.hist_age_cycles = age_cycles_i;

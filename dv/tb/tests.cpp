@@ -1407,6 +1407,7 @@ __attribute__((weak)) void add_reorder_tests(std::map<std::string, TestBody>& re
 __attribute__((weak)) void add_release_tests(std::map<std::string, TestBody>& registry);
 __attribute__((weak)) void add_stress_tests(std::map<std::string, TestBody>& registry);
 __attribute__((weak)) void add_ring_tests(std::map<std::string, TestBody>& registry);
+__attribute__((weak)) void add_banks_tests(std::map<std::string, TestBody>& registry);
 
 const std::map<std::string, TestBody>& test_registry() {
   static std::map<std::string, TestBody> tests = {
@@ -1439,7 +1440,7 @@ const std::map<std::string, TestBody>& test_registry() {
   static bool added = false;
   if (!added) {
     for (auto add : {add_switch_tests, add_hist_tests, add_status_tests, add_reorder_tests,
-                     add_release_tests, add_stress_tests, add_ring_tests}) {
+                     add_release_tests, add_stress_tests, add_ring_tests, add_banks_tests}) {
       if (add) add(tests);
     }
     added = true;

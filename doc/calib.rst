@@ -45,6 +45,9 @@ FIFO never overflows and the pipeline needs no stall signal. Eight credits cover
 so the stage sustains one single per cycle. A single accepted at the input reaches the reorder
 buffer 8 cycles later at the earliest, and it leaves once its release condition holds.
 
+The only banked setting read here is the pile-up reject enable. Both banks of it arrive as
+``calib_bank_t [1:0]``, and a single at stage 6 reads the bit of its own epoch tag.
+
 Each pipeline slot also carries a raw-time watermark, which is a lower bound on the raw time of
 its own item and every item behind it. Because the merged stream is in raw-time order, the bound
 at the epoch stage is the raw time of the single at the head of the skid buffer, or of the single

@@ -36,8 +36,8 @@ per cycle.
      - ``fc_coinc_delayed``
      - one delayed candidate per cycle
    * - FOV check
-     - ``fc_coinc_fov`` (one per engine)
-     - table lookup in the opener's bank, rejected candidates counted
+     - ``fc_coinc_fov`` (one lane per engine)
+     - FOV table of both banks, lookup in the opener's bank, rejected candidates counted
    * - event merge
      - ``fc_coinc``
      - joins the two event streams and the close token, output skid buffer
@@ -72,8 +72,8 @@ Ports
      - lower bound on the time of every later input item
    * - ``bank_i``
      - in
-     - ``bank_cfg_t [1:0]``
-     - both banks. ``window``, ``delay``, ``policy`` and ``fov`` are read.
+     - ``coinc_bank_t [1:0]``
+     - ``window``, ``delay`` and ``policy`` of both banks
    * - ``switch_req_i``
      - in
      - ``switch_req_t``
@@ -106,6 +106,18 @@ Ports
      - out
      - ``count_step_t``
      - candidates rejected by the FOV table (0 to 2)
+   * - ``table_bus_i``
+     - in
+     - ``table_bus_t``
+     - FOV and span table access from the register block
+   * - ``table_copy_i``
+     - in
+     - ``bank_copy_t``
+     - copy of one bank into the other at switch done
+   * - ``fov_read_o``
+     - out
+     - 32 bits
+     - FOV row addressed by ``table_bus_i``, in the same cycle
 
 Group former
 ------------
@@ -221,7 +233,46 @@ d in its window less the offset of a in the prompt window.
 
 Each candidate passes a two-stage FOV check: the row and column (lower and higher module) are
 registered, then the bit of the opener's bank is read. Rejected candidates are dropped and counted.
-A close token passes both engines and the checks unchanged.
+A close token passes both engines and the checks unchanged. The prompt and delayed candidates are
+checked in two lanes of one ``fc_coinc_fov``, which holds the only copy of the table.
+
+FOV table
+---------
+
+The FOV table is held in ``fc_coinc_fov`` as two banks of 32 rows of 32 flops, and the span table
+in ``fc_lor`` as two banks of 127 entries. Both reset to the values of the bank registers. The
+register block reaches them over one table bus and one copy strobe, shared by the two units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - ``table_bus_t.write``
+     - write of the addressed word in this cycle
+   * - ``table_bus_t.bank``
+     - physical bank, worked out in ``fc_csr`` from the active epoch and the window
+   * - ``table_bus_t.target``
+     - ``BankTableFov`` or ``BankTableSpan``
+   * - ``table_bus_t.index``
+     - row 0 to 31, or span entry 0 to 126
+   * - ``table_bus_t.data``, ``table_bus_t.strb``
+     - write data and byte strobes of the APB access
+   * - ``bank_copy_t.valid``, ``bank_copy_t.source``
+     - copy of bank ``source`` into the other bank
+
+Neither the bus nor the strobe is registered on its way to the units, so a table word changes at
+the same edge as the scalar settings in ``fc_csr_banks``. The copy is made at the end of the
+switch-done cycle, and a write at the end of the access phase that completes it. A write that
+meets the copy in the same cycle wins for its own word. The register block refuses shadow writes
+until switch done, so the two never meet in the shipped design.
+
+Reads complete without a wait state. The address is taken from the setup phase decode, each unit
+returns the addressed word from its own read multiplexer in the same cycle, and ``fc_csr_banks``
+picks the FOV or span word before the read data register. The path from ``apb_paddr_i`` through
+the unit to that register is therefore one cycle, as it was when the tables were held in the
+register block. During the access phase of a write, the setup decode and the registered write
+address agree, because APB holds the address, and an assertion in ``fc_csr_banks`` checks it.
 
 Event order
 -----------

@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the requirements and the plan.
 Rows from R24 on come from a review of the design against the requirements and from the review of
-the changed plan that followed it, made in the same way.
+the changed plan that followed it, made in the same way. Rows TB1 to TB3 come from the review of
+the change that moved the banked tables into the units that read them.
 Each row is a fault they showed with a worked case, the fix taken into the design, and the test or
 run that covers it. Tests are named as in ``dv/tests/cases/regression.list`` or by their unit
 testbench. Where a covering test does not yet pass, or a fix is not yet built, the README's
@@ -392,3 +393,31 @@ known-issues list says so.
        cycle later, a cycle before the earliest new arm can reach it. Both, and the state that an
        accepted cancel leaves, are now asserted. No fault was found.
      - ``switch_cancel_rearm``, ``switch_cancel_race``
+   * - TB1
+     - With the FOV and span tables moved out of the register block, nothing ordered the copy
+       strobe against table-bus writes. A FOV or SPAN write accepted in the access right after
+       switch done could reach the FOV stage in the same cycle as a registered copy strobe. A unit
+       that lets the copy win drops a write that software saw accepted, and the next epoch judges
+       pairs with the old row. A strobe that lags the scalar copy also lets a shadow read return
+       copied scalars beside uncopied table words.
+     - major
+     - Bus and strobe reach ``fc_coinc_fov`` and ``fc_lor`` unregistered, so every table word
+       changes at the edge it changed at in the register block. A bus write wins over the copy for
+       its own word. The strobe names the source bank, and the bus carries the physical bank
+       worked out in ``fc_csr``.
+     - ``bank_table_copy`` (FOV and SPAN written from arming on, the first accepted write in the
+       first or second access after switch done, read back, then the next switch)
+   * - TB2
+     - A registered read return on the table bus would add a wait state to FOV and SPAN reads,
+       which complete without one.
+     - minor
+     - Each unit returns the word addressed in the setup phase from a read multiplexer of its own
+       in the same cycle, and the register block takes it into its read data register as before.
+     - ``bank_table_copy`` (every FOV and SPAN read checked for zero wait states), ``csr_access``
+   * - TB3
+     - The list of settings that each unit receives per bank left out the pile-up reject enable
+       and the histogram enables, so a switch that changed them could not apply at T.
+     - minor
+     - ``calib_bank_t`` carries the pile-up reject enable and ``lor_bank_t`` the list-mode and
+       histogram enables, both per bank and selected by the item's epoch tag.
+     - ``bank_unit_enables``

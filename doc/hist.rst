@@ -53,7 +53,8 @@ Port              Dir  Type             Meaning
 ``in_i``          in   ``lor_event_t``  addressed event or epoch-close token
 ``in_ready_o``    out  logic            low only when the input queue is full,
                                         and in reset
-``bank_i``        in   ``bank_cfg_t``   both banks, strides and histogram bases
+``bank_i``        in   ``hist_bank_t``  strides and histogram bases of both
+                                        banks
 ``cfg_i``         in   ``global_cfg_t`` ``hist_age_cycles``
 ``aw_*``          out  ``axi_addr_t``   write-back address, id ``HistWriteId``
 ``w_*``           out  ``axi_wdata_t``  write-back data, all 32 strobes, last

@@ -92,6 +92,21 @@ Build parameters
    * - ``DelayedEn``
      - 1
      - delayed window present. With 0 no delayed event is ever produced.
+   * - ``HistCacheLines``
+     - 32
+     - histogram cache lines
+   * - ``HistMaxFills``
+     - 24
+     - histogram line fills in flight
+   * - ``HistPendingDepth``
+     - 32
+     - entries of the histogram pending-write list
+   * - ``HistInputDepth``
+     - 16
+     - entries of the histogram input queue
+
+The four histogrammer sizes exist only for layout and gate-level runs at reduced size. The
+histogram latency and rate figures of this specification hold at the defaults.
 
 Reset
 ~~~~~

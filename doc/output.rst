@@ -14,7 +14,10 @@ LOR and TOF stage
 
 ``fc_lor`` is a six-stage pipeline that takes one event per cycle and never stalls. Every item
 reads the bank of its own ``epoch`` tag in each stage, so items of both epochs can be in the
-pipeline together.
+pipeline together. The scalar settings arrive as ``lor_bank_t [1:0]`` (enables, radial half, TOF
+half range, reciprocal and bin count). The span table of
+both banks is held in ``fc_lor`` and written, copied and read over the table bus, as described in
+*Coincidence sorter*, section FOV table.
 
 .. list-table::
    :header-rows: 1

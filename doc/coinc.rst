@@ -264,8 +264,9 @@ register block reaches them over one table bus and one copy strobe, shared by th
 Neither the bus nor the strobe is registered on its way to the units, so a table word changes at
 the same edge as the scalar settings in ``fc_csr_banks``. The copy is made at the end of the
 switch-done cycle, and a write at the end of the access phase that completes it. A write that
-meets the copy in the same cycle wins for its own word. The register block refuses shadow writes
-until switch done, so the two never meet in the shipped design.
+meets the copy in the same cycle wins for its own word. The register block refuses bank writes
+while a switch is busy, and busy falls only at the end of the switch-done cycle, so the two never
+meet in the shipped design.
 
 Reads complete without a wait state. The address is taken from the setup phase decode, each unit
 returns the addressed word from its own read multiplexer in the same cycle, and ``fc_csr_banks``

@@ -1,14 +1,17 @@
 #!/usr/bin/env bash
-# build the testbenches, run the unit tests and the regression lists, and report
+# usage: scripts/run_tests.sh [build folder] [blocks: cdu, dig or "cdu dig", the default]
 set -uo pipefail
 build=$(realpath -m "${1:-build}")
+blocks=${2:-cdu dig}
 jobs=${JOBS:-$(nproc)}
 results="$build/results"
 mkdir -p "$results"
-rm -f "$results"/*
+rm -rf "${results:?}"/*
 
-# known failures: backquoted test names in the README's known-issues list
-known=$(sed -n '/^## Known issues/,/^## [^K]/p' README.md | grep -o '^- `[a-z0-9_]*' | sed 's/^- `//' || true)
+# Known failures are the runs named in backquotes at the head of a known-issues entry, as
+# `stress_mix_6` or `dig:pileup_pairs_3_ch8`. Every other run of the same test must pass.
+known=$(sed -n '/^## Known issues/,/^## [^K]/p' README.md | grep -oE '^- (`[^`]+`(, | and )?)+' |
+  grep -oE '`[^`]+`' | tr -d '`' || true)
 
 run_one() {
   local name=$1
@@ -22,111 +25,188 @@ run_one() {
 export -f run_one
 export results
 
-# build parameters of each shipped configuration
+fail_run() {
+  echo "$2" >"$results/$1.log"
+  echo FAIL >"$results/$1.status"
+}
+
+# block layout: file list, test lists, testbench build and binary, unit and system benches
+declare -A filelist=([cdu]=rtl/fc_cdu.f [dig]=rtl/fc_dig.f)
+declare -A lists=([cdu]="dv/tests/cases/*.list" [dig]="dv/tests/cases/dig/*.list")
+declare -A builder=([cdu]=dv/tb/build.sh [dig]=dv/dig/tb/build.sh)
+declare -A binary=([cdu]=fc_tb [dig]=fc_dig_tb)
+declare -A units=([cdu]="dv/unit/*/" [dig]="dv/dig/unit/*/")
+declare -A model=([cdu]=dv/model [dig]=dv/dig/model)
+declare -A prefix=([cdu]="" [dig]="dig:")
+
+# build parameters of each configuration a list may name
 declare -A params=(
-  [default]=""
-  [nohist]="-GHistEn=0"
-  [nodelayed]="-GDelayedEn=0"
-  [minimal]="-GHistEn=0 -GDelayedEn=0"
+  [cdu.default]=""
+  [cdu.nohist]="-GHistEn=0"
+  [cdu.nodelayed]="-GDelayedEn=0"
+  [cdu.minimal]="-GHistEn=0 -GDelayedEn=0"
+  [dig.default]="-GChannels=64"
+  [dig.ch8]="-GChannels=8"
+  [dig.ch16]="-GChannels=16"
 )
 
-# reference model self-test
-mkdir -p "$build/model"
-run_one model_selftest bash -c "g++ -std=c++17 -O2 -Wall -Idv/model dv/model/fc_model.cpp \
-  dv/model/model_selftest.cpp -o $build/model/model_selftest && $build/model/model_selftest" &
+# Each run is named test_seed, with _config after it outside the default configuration, and
+# dig: before the runs of the digitizer.
+entries=""
+configs=""
+for block in $blocks; do
+  pre=${prefix[$block]-}
+  if [ -z "${filelist[$block]+set}" ]; then
+    echo "unknown block $block"
+    exit 1
+  fi
+  if [ ! -f "${filelist[$block]}" ]; then
+    fail_run "${pre}filelist" "${filelist[$block]} not found, so block $block cannot be tested"
+    continue
+  fi
 
-# unit testbenches
-for dir in dv/unit/*/; do
-  unit=$(basename "$dir")
-  run_one "unit_$unit" "$dir/run.sh" "$build/unit_$unit" &
+  # reference model self-test, built with the model's other sources
+  mkdir -p "$build/$block/model"
+  run_one "${pre}model_selftest" bash -c "g++ -std=c++17 -O2 -Wall -I${model[$block]} \
+    ${model[$block]}/*.cpp -o $build/$block/model/model_selftest && $build/$block/model/model_selftest" &
+
+  # unit testbenches, with their cover points when the top-level runs collect coverage
+  if [ -n "${COVERAGE_OUT:-}" ]; then
+    rm -rf "$COVERAGE_OUT/$block/data"
+    mkdir -p "$COVERAGE_OUT/$block/data"
+  fi
+  found=0
+  for dir in ${units[$block]}; do
+    [ -x "$dir/run.sh" ] || continue
+    found=1
+    unit=$(basename "$dir")
+    data=""
+    if [ -n "${COVERAGE_OUT:-}" ]; then
+      data="$COVERAGE_OUT/$block/data/unit_$unit"
+      mkdir -p "$data"
+    fi
+    FC_COVERAGE_DIR=$data run_one "${pre}unit_$unit" "$dir/run.sh" "$build/$block/unit_$unit" &
+  done
+  [ "$block" = cdu ] || [ "$found" -eq 1 ] || fail_run "${pre}unit" "no unit testbench in ${units[$block]}"
+
+  if [ "$block" = dig ]; then
+    run_one "${pre}system" dv/dig/system/run.sh "$build/$block/system" &
+  fi
+
+  # shellcheck disable=SC2086
+  block_lists=$(ls ${lists[$block]} 2>/dev/null)
+  if [ -z "$block_lists" ]; then
+    fail_run "${pre}lists" "no test list in ${lists[$block]}"
+    continue
+  fi
+  block_entries=$(cat $block_lists | grep -v '^\s*#' |
+    awk -v block="$block" 'NF >= 2 { print block, $1, $2, (NF >= 3 ? $3 : "default") }')
+  entries+="$block_entries"$'\n'
+  for config in $(awk '{ print $4 }' <<<"$block_entries" | sort -u); do
+    if [ -z "${params[$block.$config]+set}" ]; then
+      echo "unknown configuration $config of block $block"
+      exit 1
+    fi
+    configs+="$block.$config"$'\n'
+  done
 done
+entries=$(grep . <<<"$entries" || true)
+configs=$(grep . <<<"$configs" || true)
 
-# every configuration named in the regression lists gets its own testbench build
+# one testbench build for each configuration named in the lists
 build_config() {
-  local log="$results/build_$1.log"
-  if [ "$1" = default ] && [ -n "${COVERAGE_OUT:-}" ]; then
-    scripts/coverage.sh --build-only "$COVERAGE_OUT" >"$log" 2>&1
+  local key=$1 block=${1%%.*} config=${1#*.}
+  local log="$results/build_$key.log"
+  if [ "$config" = default ] && [ -n "${COVERAGE_OUT:-}" ]; then
+    scripts/coverage.sh --build-only --block "$block" "$COVERAGE_OUT/$block" >"$log" 2>&1
   else
-    PARAMS="${params[$1]}" dv/tb/build.sh "$build/tb_$1" >"$log" 2>&1
+    PARAMS="${params[$key]}" "${builder[$block]}" "$build/$block/tb_$config" >"$log" 2>&1
   fi
   # the runs poll for the status file, so it appears whole
   if [ $? -eq 0 ]; then
-    echo PASS >"$results/build_$1.new"
+    echo PASS >"$results/build_$key.new"
   else
-    echo FAIL >"$results/build_$1.new"
+    echo FAIL >"$results/build_$key.new"
   fi
-  mv "$results/build_$1.new" "$results/build_$1.status"
+  mv "$results/build_$key.new" "$results/build_$key.status"
 }
-lists=$(ls dv/tests/cases/*.list)
-entries=$(cat $lists | grep -v '^\s*#' | awk 'NF >= 2 { print $1, $2, (NF >= 3 ? $3 : "default") }')
-configs=$(awk '{ print $3 }' <<<"$entries" | sort -u)
-for config in $configs; do
-  [ -n "${params[$config]+set}" ] || { echo "unknown configuration $config"; exit 1; }
-done
 
-# The first build fills the compiler cache with the testbench objects that the builds after it
-# share. A coverage build of the default configuration (COVERAGE_OUT set) shares none of them, so
-# it starts at once and a plain configuration leads the others.
-order=$(grep -vx default <<<"$configs" || true)
-if [ -n "${COVERAGE_OUT:-}" ]; then
-  grep -qx default <<<"$configs" && build_config default &
-else
-  order=$(grep -x default <<<"$configs" || true; echo "$order")
-fi
-order=$(grep . <<<"$order" || true)
-(
-  first=$(head -1 <<<"$order")
-  [ -z "$first" ] || build_config "$first"
-  for config in $(tail -n +2 <<<"$order"); do
-    build_config "$config" &
-  done
-  wait
-) &
+# The first build of a block fills the compiler cache with the testbench objects that its other
+# builds share. A coverage build of the default configuration shares none of them, so it starts at
+# once and a plain configuration leads the others.
+for block in $blocks; do
+  block_configs=$(grep "^$block\." <<<"$configs" || true)
+  [ -n "$block_configs" ] || continue
+  order=$(grep -vx "$block.default" <<<"$block_configs" || true)
+  if [ -n "${COVERAGE_OUT:-}" ]; then
+    grep -qx "$block.default" <<<"$block_configs" && build_config "$block.default" &
+  else
+    order=$(grep -x "$block.default" <<<"$block_configs" || true; echo "$order")
+  fi
+  order=$(grep . <<<"$order" || true)
+  (
+    first=$(head -1 <<<"$order")
+    [ -z "$first" ] || build_config "$first"
+    for key in $(tail -n +2 <<<"$order"); do
+      build_config "$key" &
+    done
+    wait
+  ) &
+done
 
 # The runs of a configuration start as soon as its build ends, each against that build.
 pending=($configs)
 while [ ${#pending[@]} -gt 0 ]; do
   waiting=()
-  for config in "${pending[@]}"; do
-    if [ ! -e "$results/build_$config.status" ]; then
-      waiting+=("$config")
+  for key in "${pending[@]}"; do
+    if [ ! -e "$results/build_$key.status" ]; then
+      waiting+=("$key")
       continue
     fi
-    testbench=$build/tb_$config/fc_tb
-    [ "$config" != default ] || [ -z "${COVERAGE_OUT:-}" ] || testbench=$COVERAGE_OUT/tb/fc_tb
-    grep " $config\$" <<<"$entries" | while read -r name seed config; do
-      tag="${name}_${seed}"
-      [ "$config" = default ] || tag="${name}_${config}_${seed}"
-      if [ "$(cat "$results/build_$config.status")" != PASS ]; then
-        echo FAIL >"$results/$tag.status"
-        echo "testbench build $config failed" >"$results/$tag.log"
+    block=${key%%.*}
+    config=${key#*.}
+    testbench=$build/$block/tb_$config/${binary[$block]}
+    coverage=""
+    if [ "$config" = default ] && [ -n "${COVERAGE_OUT:-}" ]; then
+      testbench=$COVERAGE_OUT/$block/tb/${binary[$block]}
+      coverage=$COVERAGE_OUT/$block/data
+    fi
+    grep "^$block [^ ]* [^ ]* $config\$" <<<"$entries" | while read -r _ name seed _; do
+      tag="${prefix[$block]-}${name}_${seed}"
+      [ "$config" = default ] || tag+="_$config"
+      if [ "$(cat "$results/build_$key.status")" != PASS ]; then
+        fail_run "$tag" "testbench build $key failed"
         continue
       fi
       run="$tag $testbench +test=$name +seed=$seed"
-      if [ "$config" = default ] && [ -n "${COVERAGE_OUT:-}" ]; then
-        mkdir -p "$COVERAGE_OUT/data/$tag"
-        run+=" $COVERAGE_OUT/data/$tag"
+      if [ -n "$coverage" ]; then
+        mkdir -p "$coverage/${name}_$seed"
+        run+=" $coverage/${name}_$seed"
       fi
       echo "$run"
     done
   done
   pending=(${waiting[@]+"${waiting[@]}"})
   [ ${#pending[@]} -eq 0 ] || sleep 2
-done | xargs -P "$jobs" -L 1 bash -c '[ -z "$4" ] || export FC_COVERAGE_DIR="$4"; run_one "$0" "$1" "$2" "$3"'
+done | xargs -r -P "$jobs" -L 1 bash -c '[ -z "$4" ] || export FC_COVERAGE_DIR="$4"; run_one "$0" "$1" "$2" "$3"'
 wait
 
 passed=0
 failed=0
 unexpected=0
 for status in "$results"/*.status; do
+  [ -e "$status" ] || continue
   name=$(basename "$status" .status)
-  base=${name%_[0-9]*}
   if [ "$(cat "$status")" = PASS ]; then
     passed=$((passed + 1))
-    echo "PASS $name"
+    if grep -qxF "$name" <<<"$known"; then
+      echo "PASS $name (listed as a known issue)"
+    else
+      echo "PASS $name"
+    fi
   else
     failed=$((failed + 1))
-    if grep -qx -e "$name" -e "$base" <<<"$known"; then
+    if grep -qxF "$name" <<<"$known"; then
       echo "FAIL $name (known issue)"
     else
       unexpected=$((unexpected + 1))

@@ -113,7 +113,9 @@ end of a tree like the unit's own.
 ## Known issues
 
 Each entry is a failing test, a missed target, a weakness or a feature not yet built, with its
-reason. A test named here in backquotes does not fail `make test`.
+reason. An entry for a failing test begins with its failing runs in backquotes, each named by test
+and seed, with the configuration after them outside the default one and `dig:` before a run of the
+digitizer. Those runs do not fail `make test`, and every other run of the same test does.
 
 - `stress_mix`: seed 6 fails on its own stimulus. Its random bank after switch 264 asks the
   histogrammer for more than the memory model's write channel takes (the block accepts about 77 M
@@ -121,10 +123,11 @@ reason. A test named here in backquotes does not fail `make test`.
   The test's 40 us limit for a switch to complete, and its choice of a late T from model time,
   assume that the block keeps up, so switch 267 is reported as not done. With the limit raised the
   switch fires and completes. The switch path itself is checked by `switch_cancel_rearm`.
-- `hist_worst_latency`: the histogram count latency target is missed. The merge wait (S + 64 ns)
-  and one 300 ns memory latency leave about 84 ns for the rest of the path, and an increment queued
-  behind 24 fill returns takes longer. The bound derived in `doc/hist.rst` is 2808 ns for an
-  isolated event, and more for take-all groups (3325 ns for a group of 8 singles, 4904 ns for 16).
+- `hist_worst_latency_1`, `hist_worst_latency_2`: the histogram count latency target is missed.
+  The merge wait (S + 64 ns) and one 300 ns memory latency leave about 84 ns for the rest of the
+  path, and an increment queued behind 24 fill returns takes longer. The bound derived in
+  `doc/hist.rst` is 2808 ns for an isolated event, and more for take-all groups (3325 ns for a
+  group of 8 singles, 4904 ns for 16).
 - `unit_hist_latency`: the histogram unit testbench's check of the same worst case against 2.5 us
   (2624 to 2629 ns).
 - With the exact history-loss limit of 448 singles, delayed windows at D = 1 us are lost above
@@ -152,6 +155,3 @@ reason. A test named here in backquotes does not fail `make test`.
   minutes, over the 100-minute aim and close to CI's 120-minute limit, and a 2-core run of this tree
   has not completed. Most of it is the mutant stage (7,689 CPU seconds), whose top-level rows each
   rebuild the full testbench.
-- The cover points of the unit testbenches are not collected into the coverage report. Five
-  points of the ingress are reached only there, and are waived with their counts
-  in `scripts/cover_waivers.txt`.

@@ -3,15 +3,35 @@ SHELL := /bin/bash
 
 BUILD ?= build
 JOBS ?= $(shell nproc)
-FILELIST := rtl/fc_cdu.f
-RTL_FILES := $(shell grep -v '^+' $(FILELIST))
 
-# shipped build configurations: name and parameter overrides
-CONFIGS := default nohist nodelayed minimal
+# blocks: cdu (fc_cdu) and dig (fc_dig), both unless BLOCK names one
+BLOCK ?= cdu dig
+BLOCK_NAMES := cdu dig
+$(if $(filter-out $(BLOCK_NAMES),$(BLOCK)),$(error BLOCK takes $(BLOCK_NAMES), not $(filter-out $(BLOCK_NAMES),$(BLOCK))))
+
+# The digitizer is written on its own branch. While rtl/fc_dig.f is missing, a run with the
+# default BLOCK skips the block and says so, and BLOCK=dig fails. This line goes at its merge.
+PENDING_BLOCKS := dig
+
+ifeq ($(origin BLOCK),file)
+SKIPPED := $(foreach block,$(filter $(PENDING_BLOCKS),$(BLOCK)),$(if $(wildcard rtl/fc_$(block).f),,$(block)))
+endif
+BLOCKS := $(filter-out $(SKIPPED),$(BLOCK))
+skip_note = $(foreach block,$(SKIPPED),echo "$@: block $(block) skipped, rtl/fc_$(block).f is not in the tree";)
+
+# shipped build configurations of each block: name and parameter overrides
+CONFIGS_cdu := default nohist nodelayed minimal
+CONFIGS_dig := dig_default dig_ch8
 PARAMS_default :=
 PARAMS_nohist := HistEn=0
 PARAMS_nodelayed := DelayedEn=0
 PARAMS_minimal := HistEn=0 DelayedEn=0
+PARAMS_dig_default := Channels=64
+PARAMS_dig_ch8 := Channels=8
+CONFIGS := $(foreach block,$(BLOCKS),$(CONFIGS_$(block)))
+
+# top module of the configuration in $*
+top = $(if $(filter dig_%,$*),fc_dig,fc_cdu)
 
 # SYNCASYNCNET: the assertion macros sample rst_ni in disable iff, which verilator
 # reports as a synchronous use of an asynchronous reset
@@ -31,10 +51,10 @@ ci:
 	  exit $$status
 
 # The stages of ci run side by side in four lanes, the longest first, and a failing stage fails ci
-# once every lane has ended. The test lane builds the default configuration with coverage, so its
-# runs give both the test verdicts and the coverage data. The test and mutant lanes run at the
-# lowest priority, because each proof has a wall-clock limit that the builds beside it would
-# otherwise use up. They still take every cycle the proofs leave.
+# once every lane has ended. The test lane builds the default configuration of each block with
+# coverage, so its runs give both the test verdicts and the coverage data. The test and mutant
+# lanes run at the lowest priority, because each proof has a wall-clock limit that the builds
+# beside it would otherwise use up. They still take every cycle the proofs leave.
 CI_TIMES = $(BUILD)/ci_times.txt
 TIME_FORMAT = %0R s wall, %0U s user, %0S s sys
 stage = @mkdir -p $(BUILD); TIMEFORMAT="$(1): $(TIME_FORMAT)"; { time $(2) 2>&1; } 2>>$(CI_TIMES)
@@ -46,7 +66,7 @@ ci-test:
 	$(call stage,test,COVERAGE_OUT=$(abspath $(BUILD))/coverage nice -n 19 $(MAKE) --no-print-directory test)
 
 ci-coverage: ci-test
-	$(call stage,coverage,scripts/coverage.sh --report-only $(BUILD)/coverage)
+	$(call stage,coverage,$(MAKE) --no-print-directory coverage COVERAGE_STAGE=--report-only)
 
 ci-lint:
 	$(call stage,lint,$(MAKE) --no-print-directory lint)
@@ -58,18 +78,21 @@ ci-formal:
 	$(call stage,formal,$(MAKE) --no-print-directory formal)
 
 lint: $(addprefix lint-,$(CONFIGS))
+	@$(skip_note)
 
 lint-%:
-	verilator --lint-only -Wall $(VERILATOR_WAIVERS) -f $(FILELIST) --top-module fc_cdu \
+	@test -f rtl/$(top).f || { echo "lint $*: rtl/$(top).f not found"; exit 1; }
+	verilator --lint-only -Wall $(VERILATOR_WAIVERS) -f rtl/$(top).f --top-module $(top) \
 	  $(addprefix -G,$(PARAMS_$*))
-	slang -q --top fc_cdu -f $(FILELIST) $(addprefix -G ,$(PARAMS_$*))
+	slang -q --top $(top) -f rtl/$(top).f $(addprefix -G ,$(PARAMS_$*))
 	@echo "lint $*: clean"
 
 elab: $(addprefix elab-,$(CONFIGS))
+	@$(skip_note)
 
 elab-%:
 	@mkdir -p $(BUILD)/elab
-	scripts/elab.sh $* "$(PARAMS_$*)" $(BUILD)/elab
+	FILELIST=rtl/$(top).f TOP=$(top) scripts/elab.sh $* "$(PARAMS_$*)" $(BUILD)/elab
 
 # one compiler cache in the build folder serves every Verilator build of these targets
 test coverage mutants: export OBJCACHE = $(if $(shell command -v ccache),ccache)
@@ -78,30 +101,37 @@ test coverage mutants: export CCACHE_BASEDIR = $(CURDIR)
 test coverage mutants: export CCACHE_SLOPPINESS = pch_defines,time_macros,include_file_mtime,include_file_ctime
 
 test:
-	scripts/run_tests.sh $(BUILD)
+	@$(skip_note)
+	scripts/run_tests.sh $(BUILD) "$(BLOCKS)"
 
 model:
 	scripts/model.sh $(BUILD)/model-check
 
 formal:
-	formal/run.sh $(BUILD)/formal
+	FORMAL_JOBS=$(JOBS) formal/run.sh $(BUILD)/formal
 
+# COVERAGE_STAGE=--report-only reads the data that a test run with COVERAGE_OUT left
 coverage:
-	scripts/coverage.sh $(BUILD)/coverage
+	@$(skip_note)
+	@status=0; $(foreach block,$(BLOCKS),\
+	  scripts/coverage.sh $(COVERAGE_STAGE) --block $(block) $(BUILD)/coverage/$(block) || status=1;) \
+	  exit $$status
 
-# units whose share of the mutant table is killed, proved equivalent or waived
-MUTANT_UNITS ?= merge coinc hist ingress calib lor listmode csr
-
-# top-level rows build at this link count where their test passes there unmodified, and a row that
-# survives it runs again at the full size
-MUTANT_LINKS ?= 4
+# units of each block whose share of the mutant table is killed, proved equivalent or waived
+MUTANT_UNITS_cdu ?= merge coinc hist ingress calib lor listmode csr
+MUTANT_UNITS_dig ?=
 
 mutants:
-	scripts/mutants.py run --units "$(MUTANT_UNITS)" --build $(BUILD)/mutants --jobs $(JOBS) --build-jobs 1 \
-	  --links $(MUTANT_LINKS)
+	@$(skip_note)
+	@status=0; $(foreach block,$(BLOCKS),\
+	  scripts/mutants.py run --block $(block) --units "$(MUTANT_UNITS_$(block))" \
+	    --build $(BUILD)/mutants/$(block) --jobs $(JOBS) || status=1;) \
+	  exit $$status
 
+# appends COUNT rows drawn from the lines of UNITS (every unit of the block when empty)
 mutants-draw:
-	scripts/mutants.py draw
+	@test "$(words $(BLOCK))" = 1 -a -n "$(COUNT)" || { echo "mutants-draw needs BLOCK=cdu or BLOCK=dig and COUNT"; exit 1; }
+	scripts/mutants.py draw --block $(BLOCK) --units "$(UNITS)" --count $(COUNT)
 
 synth:
 	scripts/synth.sh $(BUILD)/synth

@@ -6,14 +6,17 @@ params=$2
 out=$3
 mkdir -p "$out"
 
-files=$(grep -v '^+' rtl/fc_cdu.f | tr '\n' ' ')
+filelist=${FILELIST:-rtl/fc_cdu.f}
+top=${TOP:-fc_cdu}
+[ -f "$filelist" ] || { echo "elab $config: $filelist not found"; exit 1; }
+files=$(grep -v '^+' "$filelist" | tr '\n' ' ')
 overrides=""
 for p in $params; do overrides="$overrides -G $p"; done
 
 log="$out/$config.log"
 yosys -q -l "$log" -p "
-  read_slang -D SYNTHESIS -I rtl --top fc_cdu $overrides $files
-  hierarchy -check -top fc_cdu
+  read_slang -D SYNTHESIS -I rtl --top $top $overrides $files
+  hierarchy -check -top $top
   proc
   flatten
   opt_clean

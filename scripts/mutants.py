@@ -4,15 +4,16 @@
 import argparse
 import concurrent.futures
 import csv
+import glob
 import os
 import re
 import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 
-TABLE = "dv/mutants/table.tsv"
 FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
 SEED = "fuchu-cdu-mutants"
 
@@ -38,24 +39,68 @@ CONTROL_WORDS = re.compile(
     r"\b(if|case|state|valid|ready|full|empty|count|ptr|pointer|pending|busy|armed|fire|hold|grant)\w*",
     re.IGNORECASE)
 
-# unit of each file, and the test that a mutant of it runs against
-UNITS = {
-    "fc_ingress": ("ingress", "top:scan_random"),
-    "fc_merge": ("merge", "unit:merge"),
-    "fc_calib": ("calib", "top:scan_random"),
-    "fc_reorder": ("calib", "top:scan_random"),
-    "fc_coinc": ("coinc", "unit:coinc"),
-    "fc_lor": ("lor", "top:scan_random"),
-    "fc_listmode": ("listmode", "top:scan_random"),
-    "fc_axi_mux": ("listmode", "top:scan_random"),
-    "fc_hist": ("hist", "unit:hist"),
-    "fc_csr": ("csr", "top:smoke"),
+# Each block has its own table, testbench and size parameter. A unit maps file name prefixes to the
+# test that its mutants run against by default: unit:<name> runs the unit testbench of that name,
+# top:<test>[:<seed>] one top-level test.
+BLOCKS = {
+    "cdu": {
+        "filelist": "rtl/fc_cdu.f",
+        "top": "fc_cdu",
+        "table": "dv/mutants/table.tsv",
+        "testbench": "dv/tb/build.sh",
+        "binary": "fc_tb",
+        "unit_benches": "dv/unit",
+        "regression": "dv/tests/cases/regression.list",
+        "size": "NumLinks",
+        "units": {
+            "fc_ingress": ("ingress", "top:scan_random"),
+            "fc_merge": ("merge", "unit:merge"),
+            "fc_calib": ("calib", "top:scan_random"),
+            "fc_reorder": ("calib", "top:scan_random"),
+            "fc_coinc": ("coinc", "unit:coinc"),
+            "fc_lor": ("lor", "top:scan_random"),
+            "fc_listmode": ("listmode", "top:scan_random"),
+            "fc_axi_mux": ("listmode", "top:scan_random"),
+            "fc_hist": ("hist", "unit:hist"),
+            "fc_csr": ("csr", "top:smoke"),
+        },
+    },
+    "dig": {
+        "filelist": "rtl/fc_dig.f",
+        "top": "fc_dig",
+        "table": "dv/mutants/dig/table.tsv",
+        "testbench": "dv/dig/tb/build.sh",
+        "binary": "fc_dig_tb",
+        "unit_benches": "dv/dig/unit",
+        "regression": "dv/tests/cases/dig/*.list",
+        "size": "Channels",
+        "units": {
+            "fc_dig_channel": ("channel", "unit:channel"),
+            "fc_dig_collect": ("collect", "unit:collect"),
+            "fc_dig_interp": ("interp", "unit:interp"),
+            "fc_dig_sort": ("sort", "unit:sort"),
+            "fc_dig_cascade": ("cascade", "unit:cascade"),
+            "fc_dig_link": ("link", "unit:link"),
+            "fc_dig_time": ("time", "unit:time"),
+            "fc_dig_csr": ("csr", "unit:csr"),
+        },
+    },
 }
+
+# The smallest size at which each top-level test runs unchanged. Mutants of a row whose test is
+# listed are built and run at that size first, and at the full size only if they survive it.
+REDUCED_SIZE = {
+    "cdu": {},
+    "dig": {},
+}
+
+block_name = "cdu"
+block = BLOCKS[block_name]
 
 
 def unit_of(path):
     base = os.path.basename(path)
-    for prefix, value in sorted(UNITS.items(), key=lambda item: -len(item[0])):
+    for prefix, value in sorted(block["units"].items(), key=lambda item: -len(item[0])):
         if base.startswith(prefix):
             return value
     return None
@@ -112,17 +157,17 @@ def shuffled(lines):
 
 
 def read_table():
-    if not os.path.exists(TABLE):
+    if not os.path.exists(block["table"]):
         return []
-    with open(TABLE) as handle:
+    with open(block["table"]) as handle:
         lines = [line for line in handle if not line.startswith("#")]
     return list(csv.DictReader(lines, delimiter="\t"))
 
 
 def write_table(rows):
-    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    os.makedirs(os.path.dirname(block["table"]), exist_ok=True)
     fields = FIELDS + (["status"] if any(row.get("status") for row in rows) else [])
-    with open(TABLE, "w", newline="") as handle:
+    with open(block["table"], "w", newline="") as handle:
         handle.write("# deliberate test bugs: each row is applied to a copy of rtl/, never to the product\n")
         writer = csv.DictWriter(handle, fieldnames=fields, delimiter="\t", lineterminator="\n",
                                 extrasaction="ignore")
@@ -130,10 +175,14 @@ def write_table(rows):
         writer.writerows(rows)
 
 
-def draw(count):
+def draw(count, units):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
-    pool = [entry for entry in candidate_lines() if (entry[0], str(entry[1])) not in taken]
+    pool = [entry for entry in candidate_lines() if (entry[0], str(entry[1])) not in taken
+            and (not units or unit_of(entry[0])[0] in units)]
+    if not pool:
+        print(f"no candidate lines in the units {' '.join(sorted(units)) or 'of the block'}")
+        return 1
     lookup = {f"{path}:{number}": (path, number, kind, text) for path, number, kind, text in pool}
     order = shuffled(sorted(lookup))
     # round robin over units, alternating control and data, each from the shuffled order
@@ -141,7 +190,7 @@ def draw(count):
     for key in order:
         path, number, kind, text = lookup[key]
         by_unit.setdefault(unit_of(path)[0], []).append(lookup[key])
-    units = shuffled(sorted(by_unit))
+    unit_order = shuffled(sorted(by_unit))
     want = {"control": count // 2, "data": count - count // 2}
     next_id = max([int(row["id"]) for row in rows], default=0) + 1
     turn = 0
@@ -149,10 +198,12 @@ def draw(count):
         kind_wanted = "control" if turn % 2 == 0 else "data"
         if want[kind_wanted] == 0:
             kind_wanted = "data" if kind_wanted == "control" else "control"
-        unit = units[turn % len(units)]
+        unit = unit_order[turn % len(unit_order)]
         turn += 1
         candidates = [entry for entry in by_unit[unit] if entry[2] == kind_wanted]
         if not candidates:
+            if not any(entry[2] == kind_wanted for entries in by_unit.values() for entry in entries):
+                want[kind_wanted] = 0
             continue
         path, number, kind, text = candidates[0]
         by_unit[unit].remove(candidates[0])
@@ -161,7 +212,8 @@ def draw(count):
                      "old": text.strip(), "new": mutate(text).strip(), "test": unit_of(path)[1]})
         next_id += 1
     write_table(rows)
-    print(f"{len(rows)} rows in {TABLE}")
+    print(f"{len(rows)} rows in {block['table']}")
+    return 0
 
 
 def apply(row, copy):
@@ -183,11 +235,24 @@ def apply(row, copy):
 
 
 def regression_tests():
-    with open("dv/tests/cases/regression.list") as handle:
-        return [line.split() for line in handle if line.strip() and not line.startswith("#")]
+    entries = []
+    for path in sorted(glob.glob(block["regression"])):
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split()
+                if len(fields) >= 2 and not line.startswith("#") and fields[2:3] in ([], ["default"]):
+                    entries.append(tuple(fields[:2]))
+    return entries
 
 
-def build_environment(build_jobs):
+# Mutant builds compile the generated C++ at -O1, which takes about half the compiler time of the
+# testbench's own -O2. The -O2 comes from -CFLAGS and so follows every optimization variable of
+# verilated.mk except CFG_CXXFLAGS_STD, which is empty here and is appended after it. Smaller
+# output files let ccache reuse every file that a one-line change leaves alone.
+MUTANT_VERILATOR_ARGS = "-MAKEFLAGS CFG_CXXFLAGS_STD=-O1 --output-split 4000 --output-split-cfuncs 1000"
+
+
+def build_environment(build_jobs, size=0):
     # nproc follows OMP_NUM_THREADS, and JOBS is read first by every build script
     environment = dict(os.environ, OMP_NUM_THREADS=str(build_jobs), JOBS=str(build_jobs))
     if shutil.which("ccache"):
@@ -195,7 +260,18 @@ def build_environment(build_jobs):
     environment.setdefault("CCACHE_DIR", os.path.abspath("build/ccache"))
     environment.setdefault("CCACHE_BASEDIR", os.getcwd())
     environment.setdefault("CCACHE_SLOPPINESS", "pch_defines,time_macros,include_file_mtime,include_file_ctime")
+    arguments = MUTANT_VERILATOR_ARGS
+    if size:
+        environment["PARAMS"] = f"-G{block['size']}={size}"
+        if block["size"] == "NumLinks":
+            arguments += f" -CFLAGS -DFC_TB_LINKS={size}"
+    environment["EXTRA_VERILATOR_ARGS"] = arguments
     return environment
+
+
+def test_command(test, seed, size):
+    links = f" +links={size}" if size and block["size"] == "NumLinks" else ""
+    return f"build/tb/{block['binary']} +test={test} +seed={seed}{links}"
 
 
 def copy_sources(copy):
@@ -206,88 +282,87 @@ def copy_sources(copy):
             shutil.copytree(item, os.path.join(copy, item))
 
 
-def size_arguments(links):
-    if not links:
-        return {}, ""
-    return {"PARAMS": f"-GNumLinks={links}", "EXTRA_VERILATOR_ARGS": f"-CFLAGS -DFC_TB_LINKS={links}"}, \
-        f" +links={links}"
+def top_test(row):
+    return tuple((row["test"].split(":", 1)[1] + ":1").split(":")[:2])
 
 
-# The unmodified testbench is built first, in a copy laid out like a mutant's, so the compiler cache
-# holds every object a mutant leaves alone. Each top-level test must pass on it, or its failure on a
-# mutant would prove nothing. The tests run side by side, and the ones that pass at the reduced link
-# count run there against their mutants too.
+# The unmodified testbench is built in a copy laid out like a mutant's, so the compiler cache holds
+# every object a mutant leaves alone, and each top-level test must pass on it, or its failure on a
+# mutant would prove nothing. One build serves each size: the reduced sizes that the rows' tests
+# need, built first, and the full size, built only when a row needs it.
 class WarmUp:
-    def __init__(self, rows, build, build_jobs, links):
-        self.tests = sorted({tuple((row["test"].split(":", 1)[1] + ":1").split(":")[:2]) for row in rows
-                             if row["test"].startswith("top:")})
+    def __init__(self, rows, build, survey):
+        self.tests = sorted({top_test(row) for row in rows if row["test"].startswith("top:")})
         self.build = build
-        self.build_jobs = build_jobs
-        self.links = links
-        self.reduced = set()
-        self.full = set()
+        self.survey = survey
+        self.locks = {}
+        self.passed = {}
+        self.guard = threading.Lock()
 
-    def check(self, links, tests):
-        name = f"unmodified_links{links}" if links else "unmodified"
+    def size_of(self, test):
+        return 0 if self.survey else REDUCED_SIZE[block_name].get(test[0], 0)
+
+    def sizes(self):
+        return sorted({self.size_of(test) for test in self.tests})
+
+    # tests that pass unmodified at this size, built on first use
+    def at(self, size):
+        with self.guard:
+            lock = self.locks.setdefault(size, threading.Lock())
+        with lock:
+            if size not in self.passed:
+                tests = self.tests if not size else [test for test in self.tests if self.size_of(test) == size]
+                self.passed[size] = self.check(size, tests)
+            return self.passed[size]
+
+    def check(self, size, tests):
+        name = f"unmodified_size{size}" if size else "unmodified"
         copy = os.path.join(self.build, name)
         copy_sources(copy)
-        environment = dict(build_environment(self.build_jobs), **size_arguments(links)[0])
         build_log = os.path.join(self.build, f"{name}.log")
         with open(build_log, "w") as log:
-            code = subprocess.run(["bash", "-c", "dv/tb/build.sh build/tb"], cwd=copy, stdout=log,
-                                  stderr=subprocess.STDOUT, env=environment).returncode
+            code = subprocess.run(["bash", "-c", f"{block['testbench']} build/tb"], cwd=copy, stdout=log,
+                                  stderr=subprocess.STDOUT, env=build_environment(1, size)).returncode
+        label = f" at {block['size']}={size}" if size else ""
         if code != 0:
-            print(f"unmodified design does not build{f' at {links} links' if links else ''}, see {build_log}")
+            print(f"unmodified design does not build{label}, see {build_log}", flush=True)
             return set()
-
-        def run_test(test):
-            command = f"build/tb/fc_tb +test={test[0]} +seed={test[1]}{size_arguments(links)[1]}"
+        passed = set()
+        for test in tests:
             with open(os.path.join(self.build, f"{name}_{test[0]}_{test[1]}.log"), "w") as log:
+                command = test_command(test[0], test[1], size)
                 log.write(f"== {command}\n")
                 log.flush()
-                return subprocess.run(["bash", "-c", command], cwd=copy, stdout=log,
-                                      stderr=subprocess.STDOUT).returncode == 0
-
-        with concurrent.futures.ThreadPoolExecutor(max_workers=max(len(tests), 1)) as pool:
-            passed = {test for test, ok in zip(tests, pool.map(run_test, tests)) if ok}
-        size = f" at {links} links" if links else ""
+                if subprocess.run(["bash", "-c", command], cwd=copy, stdout=log,
+                                  stderr=subprocess.STDOUT).returncode == 0:
+                    passed.add(test)
         if passed:
-            print(f"unmodified design passes{size}: {' '.join(f'{t}:{s}' for t, s in sorted(passed))}",
+            print(f"unmodified design passes{label}: {' '.join(f'{t}:{s}' for t, s in sorted(passed))}",
                   flush=True)
         if set(tests) - passed:
-            print(f"unmodified design fails{size}: "
+            print(f"unmodified design fails{label}: "
                   f"{' '.join(f'{t}:{s}' for t, s in sorted(set(tests) - passed))}, see {self.build}/{name}_*.log",
                   flush=True)
         return passed
 
-    # Both sizes build side by side. Every test must pass at the full size, which also serves the
-    # rows whose mutants survive the reduced size.
-    def start(self):
-        if not self.tests:
-            return True
-        if self.links:
-            self.build_jobs = max(self.build_jobs // 2, 1)
-        with concurrent.futures.ThreadPoolExecutor(max_workers=2) as pool:
-            full = pool.submit(self.check, 0, self.tests)
-            if self.links:
-                self.reduced = self.check(self.links, self.tests)
-            self.full = full.result()
-        return set(self.tests) <= self.full
 
-
-def run_one(row, build, build_jobs, timeout, survey, warm):
+def run_one(row, build, timeout, survey, warm):
     kind, name = row["test"].split(":", 1)
-    if kind == "top":
-        test = tuple((name + ":1").split(":")[:2])
-        if test in warm.reduced and not survey:
-            outcome, killers = attempt(row, build, build_jobs, timeout, False, warm.links)
-            if outcome in ("killed", "line-gone"):
-                return outcome, killers
-    return attempt(row, build, build_jobs, timeout, survey, 0)
+    if kind != "top":
+        return attempt(row, build, timeout, False, 0)
+    test = top_test(row)
+    size = warm.size_of(test)
+    if size and test in warm.at(size):
+        outcome, killers = attempt(row, build, timeout, False, size)
+        if outcome in ("killed", "line-gone", "no-build"):
+            return outcome, killers
+    if test not in warm.at(0):
+        return "unchecked", []
+    return attempt(row, build, timeout, survey, 0)
 
 
-def attempt(row, build, build_jobs, timeout, survey, links):
-    suffix = f"_links{links}" if links else ""
+def attempt(row, build, timeout, survey, size):
+    suffix = f"_size{size}" if size else ""
     copy = os.path.join(build, f"m{row['id']}{suffix}")
     copy_sources(copy)
     if not apply(row, copy):
@@ -295,7 +370,7 @@ def attempt(row, build, build_jobs, timeout, survey, links):
 
     # a mutant that does not elaborate is no kill, and its row leaves the table
     elaborate = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                                "-f", "rtl/fc_cdu.f", "--top-module", "fc_cdu"],
+                                "-f", block["filelist"], "--top-module", block["top"]],
                                cwd=copy, capture_output=True, text=True)
     if elaborate.returncode != 0:
         return "no-build", []
@@ -303,23 +378,25 @@ def attempt(row, build, build_jobs, timeout, survey, links):
     kind, name = row["test"].split(":", 1)
     tests = []
     if kind == "unit":
-        build_command = f"dv/unit/{name}/run.sh build/unit"
+        script = f"{block['unit_benches']}/{name}/run.sh"
+        if not os.path.exists(os.path.join(copy, script)):
+            return "no-test", []
+        build_command = f"{script} build/unit"
     else:
-        test, _, seed = name.partition(":")
-        build_command = "dv/tb/build.sh build/tb"
-        tests = [(test, seed or "1")]
+        test, seed = top_test(row)
+        build_command = f"{block['testbench']} build/tb"
+        tests = [(test, seed)]
         if survey:
-            tests += [tuple(entry) for entry in regression_tests() if tuple(entry) != tests[0]]
+            tests += [entry for entry in regression_tests() if entry != tests[0]]
 
-    environment = dict(build_environment(build_jobs), **size_arguments(links)[0])
+    environment = build_environment(1, size)
     log_path = os.path.join(build, f"m{row['id']}{suffix}.log")
     # The limits count the CPU seconds of each process, so a loaded machine cannot turn a slow mutant
     # into a survivor. A run stopped by its limit counts as a timeout, never as a kill. The wall-clock
     # limit, four times as long, catches a process that waits without using the CPU.
     codes = []
     with open(log_path, "w") as log:
-        for command in [build_command] + [f"build/tb/fc_tb +test={test} +seed={seed}{size_arguments(links)[1]}"
-                                          for test, seed in tests]:
+        for command in [build_command] + [test_command(test, seed, size) for test, seed in tests]:
             limit = min(timeout, 900) if command != build_command else timeout
             log.write(f"== {command}\n")
             log.flush()
@@ -360,38 +437,36 @@ def attempt(row, build, build_jobs, timeout, survey, links):
     return outcome, killers
 
 
-def run(build, units, ids, jobs, build_jobs, timeout, record, survey, links):
+def run(build, units, ids, jobs, timeout, record, survey):
+    if not os.path.exists(block["filelist"]):
+        print(f"{block['filelist']} not found, so block {block_name} has no mutants to run")
+        return 1
     table = read_table()
     rows = [row for row in table if row["unit"] in units or row["id"] in ids]
     if not rows:
-        print("no mutant rows for the enabled units")
+        print(f"no mutant rows for the enabled units of block {block_name}")
         return 1
     os.makedirs(build, exist_ok=True)
     build = os.path.abspath(build)
     started = time.monotonic()
-    warm = WarmUp(rows, build, max(jobs * build_jobs, 1), 0 if survey else links)
+    warm = WarmUp(rows, build, survey)
 
-    # An equivalence claim is proved again on every run. The proofs go first, because each takes
-    # longer than any mutant, and each may use every core, as eqy runs thousands of short solver
-    # jobs that the mutant builds leave room for. Unit rows come next, as each runs a whole suite,
-    # and they need no warm-up, so they start beside it. Top-level rows wait for the warm-up.
+    # Every task takes one processor, so JOBS bounds the whole run. An equivalence claim is proved
+    # again on every run. The proofs and the warm-up builds go first, because each takes longer
+    # than a mutant, then the unit rows, which need no warm-up, and the top-level rows, which wait
+    # in their task for the warm-up of their size.
     claims = [row for row in rows if row.get("status", "").startswith("proved-equivalent")]
     unit_rows = [row for row in rows if not row["test"].startswith("top:")]
     top_rows = [row for row in rows if row["test"].startswith("top:")]
     results = {}
     proofs = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=1) as single, \
-            concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        warming = single.submit(warm.start)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for size in warm.sizes():
+            pool.submit(warm.at, size)
         for row in claims:
-            proofs[row["id"]] = pool.submit(prove, os.path.join(build, "prove"), {row["id"]}, max(jobs, 2))
-        futures = {pool.submit(run_one, row, build, build_jobs, timeout, survey, warm): row for row in unit_rows}
-        warmed = warming.result()
-        if warmed:
-            futures.update({pool.submit(run_one, row, build, build_jobs, timeout, survey, warm): row
-                            for row in top_rows})
-        else:
-            results.update({row["id"]: "unchecked" for row in top_rows})
+            proofs[row["id"]] = pool.submit(prove, os.path.join(build, "prove"), {row["id"]}, 1)
+        futures = {pool.submit(run_one, row, build, timeout, survey, warm): row
+                   for row in unit_rows + top_rows}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             outcome, killers = future.result()
@@ -420,7 +495,7 @@ def run(build, units, ids, jobs, build_jobs, timeout, record, survey, links):
     waivers = [row for row in table if row.get("status", "").startswith("waived")]
     if len(waivers) > 2:
         print(f"{len(waivers)} rows are waived, more than the two allowed")
-    return 0 if warmed and not missed and not unproved and len(waivers) <= 2 else 1
+    return 0 if not missed and not unproved and len(waivers) <= 2 else 1
 
 
 def prove(build, ids, jobs):
@@ -430,9 +505,9 @@ def prove(build, ids, jobs):
         return 1
     status = 0
     for row in rows:
-        config = os.path.abspath(f"dv/mutants/m{row['id']}.eqy")
+        config = os.path.abspath(os.path.join(os.path.dirname(block["table"]), f"m{row['id']}.eqy"))
         if not os.path.exists(config):
-            print(f"mutant {row['id']}: no equivalence setup in dv/mutants/")
+            print(f"mutant {row['id']}: no equivalence setup in {os.path.dirname(block['table'])}/")
             status = 1
             continue
 
@@ -455,34 +530,36 @@ def prove(build, ids, jobs):
             text = log.read()
         proved = result.returncode == 0 and "Successfully proved designs equivalent" in text
         print(f"mutant {row['id']}: {'proved equivalent' if proved else 'NOT proved'} "
-              f"(log in {work}/eqy.log)")
+              f"(log in {work}/eqy.log)", flush=True)
         status |= 0 if proved else 1
     return status
 
 
 def main():
+    global block, block_name
     parser = argparse.ArgumentParser()
     parser.add_argument("command", choices=["draw", "run", "prove"])
+    parser.add_argument("--block", default="cdu", choices=sorted(BLOCKS))
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--units", default=os.environ.get("MUTANT_UNITS", ""))
     parser.add_argument("--ids", default="", help="row ids to run besides the units")
-    parser.add_argument("--jobs", type=int, default=4, help="mutants run at once")
-    parser.add_argument("--build-jobs", type=int, default=2, help="make jobs of each Verilator build")
+    parser.add_argument("--jobs", type=int, default=4, help="processors the run may use")
     parser.add_argument("--timeout", type=int, default=1800, help="seconds before a mutant counts as not killed")
-    parser.add_argument("--links", type=int, default=0,
-                        help="reduced link count of the top-level builds, 0 for the full size")
     parser.add_argument("--record", action="store_true", help="mark killed rows in the table")
     parser.add_argument("--survey", action="store_true",
-                        help="also run every regression test against top-level rows and list the killers")
+                        help="also run every regression test against top-level rows at the full size "
+                             "and list the killers")
     args = parser.parse_args()
+    block_name = args.block
+    block = BLOCKS[block_name]
+    units = set(args.units.split())
     if args.command == "draw":
-        draw(args.count)
-        return 0
+        return draw(args.count, units)
     if args.command == "prove":
         return prove(args.build, set(args.ids.replace(",", " ").split()), args.jobs)
-    return run(args.build, set(args.units.split()), set(args.ids.replace(",", " ").split()), args.jobs,
-               args.build_jobs, args.timeout, args.record, args.survey, args.links)
+    return run(args.build, units, set(args.ids.replace(",", " ").split()), max(args.jobs, 1),
+               args.timeout, args.record, args.survey)
 
 
 if __name__ == "__main__":

@@ -1,35 +1,75 @@
 #!/usr/bin/env bash
-# usage: scripts/coverage.sh [--build-only | --report-only] [build folder]
+# usage: scripts/coverage.sh [--build-only | --report-only] [--block cdu|dig] [build folder]
 set -euo pipefail
 
 # --build-only leaves the instrumented testbench in <folder>/tb for scripts/run_tests.sh, whose
-# default-configuration runs then write <folder>/data, and --report-only reads that data
+# default-configuration runs and unit testbenches then write <folder>/data, and --report-only
+# reads that data
 stage=all
-case "${1:-}" in
-  --build-only) stage=build && shift ;;
-  --report-only) stage=report && shift ;;
-esac
+block=cdu
+while [ $# -gt 0 ]; do
+  case "$1" in
+    --build-only) stage=build && shift ;;
+    --report-only) stage=report && shift ;;
+    --block) block=$2 && shift 2 ;;
+    *) break ;;
+  esac
+done
 
 repo=$(cd "$(dirname "$0")/.." && pwd)
-out=$(mkdir -p "${1:-$repo/build/coverage}" && cd "${1:-$repo/build/coverage}" && pwd)
+out=$(mkdir -p "${1:-$repo/build/coverage/$block}" && cd "${1:-$repo/build/coverage/$block}" && pwd)
 jobs=${JOBS:-$(nproc)}
 exclusions=$repo/scripts/coverage_exclusions.txt
 waivers=$repo/scripts/cover_waivers.txt
 minimum=${COVERAGE_MIN:-90}
 
-# default-configuration entries of every regression list, as name and seed
+case "$block" in
+  cdu)
+    filelist=rtl/fc_cdu.f
+    lists="dv/tests/cases/*.list"
+    builder=dv/tb/build.sh
+    binary=fc_tb
+    units="dv/unit/*/"
+    sources="rtl dv/tb dv/model"
+    ;;
+  dig)
+    filelist=rtl/fc_dig.f
+    lists="dv/tests/cases/dig/*.list"
+    builder=dv/dig/tb/build.sh
+    binary=fc_dig_tb
+    units="dv/dig/unit/*/"
+    sources="rtl dv/dig/tb dv/dig/model"
+    ;;
+  *)
+    echo "coverage: unknown block $block"
+    exit 1
+    ;;
+esac
+[ -f "$repo/$filelist" ] || { echo "coverage: $filelist not found, so block $block has no coverage"; exit 1; }
+
+# default-configuration entries of the block's regression lists, as name and seed
 entries() {
-  cat "$repo"/dv/tests/cases/*.list | grep -v -e '^\s*#' -e '^\s*$' |
+  # shellcheck disable=SC2086
+  (cd "$repo" && cat $lists) | grep -v -e '^\s*#' -e '^\s*$' |
     awk 'NF == 2 || $3 == "default" { print $1, $2 }'
 }
 
-if [ "$stage" != report ]; then
+unit_names() {
+  # shellcheck disable=SC2086
+  for dir in $(cd "$repo" && ls -d $units 2>/dev/null); do
+    [ -x "$repo/$dir/run.sh" ] && basename "$dir"
+  done
+  return 0
+}
+
+# scripts/run_tests.sh clears the data folder itself before its unit testbenches start
+if [ "$stage" = all ]; then
   rm -rf "$out/data" "$out/results"
 fi
 mkdir -p "$out/data" "$out/results" "$out/hook" "$out/tb"
 
-# Until the harness writes its own coverage file, Vfc_cdu::final() is wrapped at link time and
-# the data is written right after the model's final blocks run.
+# The CDU harness does not write a coverage file of its own, so Vfc_cdu::final() is wrapped at
+# link time and the data is written right after the model's final blocks run.
 symbol=_ZN7Vfc_cdu5finalEv
 
 update() {
@@ -38,7 +78,11 @@ update() {
 }
 
 build_testbench() {
-  cat >"$out/hook/coverage_hook.cpp.new" <<HOOK
+  # The coverage set-up function is split because gcc takes far too long over one function of
+  # 14,000 points.
+  export EXTRA_VERILATOR_ARGS="--coverage-line --coverage-user --output-split-cfuncs 500"
+  if [ "$block" = cdu ] && ! grep -q VM_COVERAGE "$repo"/dv/tb/*.cpp; then
+    cat >"$out/hook/coverage_hook.cpp.new" <<HOOK
 #include <atomic>
 #include <cstdlib>
 #include <string>
@@ -59,12 +103,7 @@ extern "C" void __wrap_${symbol}(Vfc_cdu* top) {
   top->contextp()->coveragep()->write(name.c_str());
 }
 HOOK
-  update "$out/hook/coverage_hook.cpp.new" "$out/hook/coverage_hook.cpp"
-
-  # The coverage set-up function is split because gcc takes far too long over one function of
-  # 14,000 points.
-  export EXTRA_VERILATOR_ARGS="--coverage-line --coverage-user --output-split-cfuncs 500"
-  if ! grep -q VM_COVERAGE "$repo"/dv/tb/*.cpp; then
+    update "$out/hook/coverage_hook.cpp.new" "$out/hook/coverage_hook.cpp"
     EXTRA_VERILATOR_ARGS+=" -LDFLAGS -Wl,--wrap=$symbol $out/hook/coverage_hook.cpp"
   fi
   echo "$EXTRA_VERILATOR_ARGS" >"$out/hook/arguments.new"
@@ -72,34 +111,42 @@ HOOK
 
   # a testbench newer than every source is reused
   local stale=yes
-  if [ -x "$out/tb/fc_tb" ]; then
-    stale=$(find "$repo/rtl" "$repo/dv/tb" "$repo/dv/model" "$out/hook" -newer "$out/tb/fc_tb" | head -1)
+  if [ -x "$out/tb/$binary" ]; then
+    # shellcheck disable=SC2086
+    stale=$(cd "$repo" && find $sources "$out/hook" -newer "$out/tb/$binary" | head -1)
   fi
   if [ -z "$stale" ]; then
-    echo "coverage: reusing $out/tb/fc_tb"
-  elif ! bash "$repo/dv/tb/build.sh" "$out/tb" >"$out/results/build.log" 2>&1; then
+    echo "coverage: reusing $out/tb/$binary"
+  elif ! bash "$repo/$builder" "$out/tb" >"$out/results/build.log" 2>&1; then
     tail -20 "$out/results/build.log"
     echo "coverage: testbench build failed"
     return 1
   fi
 }
 
-# default-configuration entries of every regression list, as name and seed
-entries() {
-  cat "$repo"/dv/tests/cases/*.list | grep -v -e '^\s*#' -e '^\s*$' |
-    awk 'NF == 2 || $3 == "default" { print $1, $2 }'
-}
-
-# each entry writes its own data folder
+# Each entry writes its own data folder, and each unit testbench one folder for all its runs.
+# The unit builds take one make job each, as several run side by side.
 run_entries() {
-  export out
-  entries | xargs -P "$jobs" -L 1 bash -c '
-    mkdir -p "$out/data/$0_$1"
-    if FC_COVERAGE_DIR="$out/data/$0_$1" "$out/tb/fc_tb" +test="$0" +seed="$1" >"$out/results/$0_$1.log" 2>&1
-    then echo "PASS $0 $1"; else echo "FAIL $0 $1"; fi' |
+  export out binary repo
+  {
+    entries | sed 's/^/top /'
+    unit_names | sed 's/^/unit /'
+  } | xargs -P "$jobs" -L 1 bash -c '
+    if [ "$0" = top ]; then
+      mkdir -p "$out/data/$1_$2"
+      if FC_COVERAGE_DIR="$out/data/$1_$2" "$out/tb/$binary" +test="$1" +seed="$2" \
+        >"$out/results/$1_$2.log" 2>&1
+      then echo "PASS $1 $2"; else echo "FAIL $1 $2"; fi
+    else
+      dir=$(ls -d "$repo"/dv/unit/"$1" "$repo"/dv/dig/unit/"$1" 2>/dev/null | head -1)
+      mkdir -p "$out/data/unit_$1"
+      if FC_COVERAGE_DIR="$out/data/unit_$1" JOBS=1 "$dir/run.sh" "$out/unit_$1" \
+        >"$out/results/unit_$1.log" 2>&1
+      then echo "PASS unit_$1"; else echo "FAIL unit_$1"; fi
+    fi' |
     sort >"$out/results/summary.txt"
   cat "$out/results/summary.txt"
-  echo "$(grep -c '^FAIL' "$out/results/summary.txt" || true) of $(wc -l <"$out/results/summary.txt") tests failed"
+  echo "$(grep -c '^FAIL' "$out/results/summary.txt" || true) of $(wc -l <"$out/results/summary.txt") runs failed"
 }
 
 case "$stage" in
@@ -113,7 +160,8 @@ case "$stage" in
     ;;
 esac
 
-# every entry must leave its data, so a crash, a lost write or a run that never started fails
+# every entry and unit testbench must leave its data, so a crash, a lost write or a run that never
+# started fails
 missing=0
 while read -r name seed; do
   if ! compgen -G "$out/data/${name}_$seed/*.dat" >/dev/null; then
@@ -121,19 +169,30 @@ while read -r name seed; do
     missing=1
   fi
 done < <(entries)
+while read -r unit; do
+  if [ -z "$(find "$out/data/unit_$unit" -name '*.dat' 2>/dev/null | head -1)" ]; then
+    echo "coverage: no data from unit testbench $unit"
+    missing=1
+  fi
+done < <(unit_names)
 [ "$missing" -eq 0 ] || exit 1
-verilator_coverage --write "$out/merged.dat" "$out"/data/*/*.dat
+find "$out/data" -name '*.dat' -print0 | xargs -0 verilator_coverage --write "$out/merged.dat"
 
-# line and branch coverage of rtl/, points merged over instances, and the cover points
-python3 - "$out/merged.dat" "$repo" "$exclusions" "$waivers" "$minimum" <<'PARSE'
+# line and branch coverage of the block's files, points merged over instances, and the cover points
+# of the top-level and unit testbenches together
+python3 - "$out/merged.dat" "$repo" "$exclusions" "$waivers" "$minimum" "$filelist" <<'PARSE'
 import collections
-import glob
 import os
 import re
 import sys
 
-merged, repo, exclusions, waivers, minimum = sys.argv[1:5] + [float(sys.argv[5])]
+merged, repo, exclusions, waivers = sys.argv[1:5]
+minimum = float(sys.argv[5])
 failures = []
+
+with open(os.path.join(repo, sys.argv[6])) as handle:
+    block_files = [text.strip() for text in handle
+                   if text.strip() and not text.strip().startswith(("+", "#", "//"))]
 
 excluded = collections.defaultdict(list)
 with open(exclusions) as handle:
@@ -187,7 +246,7 @@ with open(merged) as handle:
         fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")[1:])
         path = os.path.relpath(fields.get("f", ""), repo) if fields.get("f", "").startswith("/") \
             else fields.get("f", "")
-        if not path.startswith("rtl/"):
+        if path not in block_files:
             continue
         count = int(match.group(2))
         kind = fields.get("t", "")
@@ -210,7 +269,7 @@ with open(merged) as handle:
             cover_places[key][0] += count > 0
 
 if points == 0 or not line_hits or not branch_hits:
-    sys.exit("coverage: no line or branch points found for rtl/")
+    sys.exit("coverage: no line or branch points found for the block's files")
 
 def summary(hits):
     per_file = collections.defaultdict(lambda: [0, 0])
@@ -245,13 +304,13 @@ with open(merged + ".missed_branches", "w") as handle:
 if line_percent < minimum or branch_percent < minimum:
     failures.append(f"line or branch coverage below {minimum:.0f}%")
 
-# Every cover point written in rtl/ must show up in the data, so a point lost by the build or by
-# a module the default build leaves out is waived by name rather than dropped silently.
+# Every cover point written in the block's files must show up in the data, so a point lost by the
+# build or by a module the default build leaves out is waived by name rather than dropped silently.
 declared = set()
 label = re.compile(r"`FC_COVER\(\s*(\w+)|^\s*(\w+)\s*:\s*cover\s+property\b")
-for path in sorted(glob.glob(os.path.join(repo, "rtl", "*.sv"))):
+for path in block_files:
     module = os.path.splitext(os.path.basename(path))[0]
-    with open(path) as handle:
+    with open(os.path.join(repo, path)) as handle:
         for text in handle:
             found = label.search(text.split("//")[0])
             if found:
@@ -273,10 +332,14 @@ for key in sorted(known):
             text += "  NOT HIT"
             failures.append(f"cover point {key} is not hit and not waived")
     elif key in waived:
-        text += "  hit, waiver can go"
+        text += "  hit, so its waiver must go"
+        failures.append(f"cover point {key} is hit and still waived")
     print(text)
+# a waiver of a module outside the block is left to the report of its own block
 for key in sorted(set(waived) - known):
-    failures.append(f"cover waiver {key} names no cover point")
+    source = f"rtl/{key.split('.')[0]}.sv"
+    if source in block_files or not os.path.exists(os.path.join(repo, source)):
+        failures.append(f"cover waiver {key} names no cover point")
 hit_points = sum(1 for key in cover_hits if cover_hits[key] > 0)
 print(f"cover points hit {hit_points} of {len(known)}, "
       f"{sum(1 for key in waived if key in known and cover_hits.get(key, 0) == 0)} waived")

@@ -4,8 +4,11 @@ root=$(cd "$(dirname "$0")/../../.." && pwd)
 build=$(realpath -m "${1:-$root/build/hist}")
 mkdir -p "$build"
 
+# with FC_COVERAGE_DIR set, each seed writes its cover points in a folder of its own there
+coverage=${FC_COVERAGE_DIR:-}
+
 cd "$root"
-verilator --cc --exe --build -j "${JOBS:-$(nproc)}" --output-groups 0 --assert -Wno-fatal \
+verilator --cc --exe --build -j "${JOBS:-$(nproc)}" --output-groups 0 --assert -Wno-fatal ${coverage:+--coverage-user} \
   -Mdir "$build/obj" -Irtl \
   -CFLAGS "-O2 -std=c++17" \
   --top-module tb_hist \
@@ -17,6 +20,11 @@ verilator --cc --exe --build -j "${JOBS:-$(nproc)}" --output-groups 0 --assert -
 status=0
 for seed in ${HIST_SEEDS:-7 1234 99991}; do
   echo "seed $seed"
-  "$build/obj/Vtb_hist" "$seed" ${HIST_TEST:+"$HIST_TEST"} || status=1
+  if [ -n "$coverage" ]; then
+    mkdir -p "$coverage/seed$seed"
+    (cd "$coverage/seed$seed" && "$build/obj/Vtb_hist" "$seed" ${HIST_TEST:+"$HIST_TEST"}) || status=1
+  else
+    "$build/obj/Vtb_hist" "$seed" ${HIST_TEST:+"$HIST_TEST"} || status=1
+  fi
 done
 exit $status

@@ -8,6 +8,10 @@ mkdir -p "$out"
 sources=(rtl/fc_pkg.sv rtl/fc_skid.sv rtl/fc_merge_node.sv rtl/fc_merge.sv)
 status=0
 
+# with FC_COVERAGE_DIR set, every run of the link bench writes its cover points there
+coverage=${FC_COVERAGE_DIR:-}
+coverage_runs=0
+
 for links in 2 4 32; do
   dir="$out/n$links"
   (cd "$root" && verilator --cc --exe --build --assert -O2 -j "${JOBS:-$(nproc)}" --output-groups 0 \
@@ -30,7 +34,7 @@ for links in 4 32; do
   (cd "$root" && verilator --cc --exe --build --assert -O2 -j "${JOBS:-$(nproc)}" \
     --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style \
-    -Irtl -GNumLinks="$links" --top-module tb_links \
+    -Irtl -GNumLinks="$links" --top-module tb_links ${coverage:+--coverage-user} \
     -CFLAGS "-O2 -std=c++17 -DNUM_LINKS=$links" \
     --Mdir "$dir" -o tb_links \
     "${link_sources[@]}" "$here/tb_links.cpp") >"$out/build_links_n$links.log" 2>&1 || {
@@ -42,6 +46,10 @@ done
 run_links() {
   local links="$1"
   shift
+  if [ -n "$coverage" ]; then
+    coverage_runs=$((coverage_runs + 1))
+    set -- "$@" "--coverage=$coverage/links_$coverage_runs.dat"
+  fi
   if ! "$out/links_n$links/tb_links" +verilator+rand+reset+2 "$@"; then
     status=1
   fi

@@ -100,6 +100,53 @@ struct ModelCall {
 
 enum class SwitchKind { kNormal, kLate, kCancelEarly, kCancelNear };
 
+// The histogrammer takes at least the rated 40 M increments/s while one waits, so an event p waits
+// at most
+//   B(p) = max over q <= p of ((h(p) - h(q)) / R - (e(p) - min of e(r) for q <= r <= p))
+// behind the increments ahead of it in output order (Fuchu-CDU interface, section Histogram). This
+// gives the largest B(p) among the events below a raw time, from the model finished on a copy, as
+// the scan goes on. A stack of the runs of q that share one minimum of e keeps it linear.
+double backlog_below_ns(const Bench& bench, uint64_t time) {
+  constexpr double kRatedIncrementsPerCycle = 40.0 / 425.0;
+  fc::Model model = *bench.model;
+  model.finish();
+  const auto& singles = model.singles();
+  const auto& events = model.events();
+
+  struct Run {
+    double lowest_entry;
+    double best_start;
+    double best_below;
+  };
+  std::vector<Run> runs;
+  double queued = 0;
+  double worst = 0;
+  for (size_t index : model.event_order()) {
+    const fc::Event& event = events[index];
+    const fc::Single& first = singles[event.single_a];
+    const fc::Single& second = singles[event.single_b];
+    uint64_t seq = std::max(first.seq, second.seq);
+    if (event.reject != fc::Reject::kNone || seq >= bench.beat_cycles.size()) continue;
+    uint64_t raw = difference(first.raw_time, second.raw_time) < 0 ? second.raw_time
+                                                                   : first.raw_time;
+    if (difference(raw, time) >= 0) continue;
+
+    double entry = static_cast<double>(bench.beat_cycles[seq]);
+    double wait_ahead = queued / kRatedIncrementsPerCycle;
+    Run run{entry, -wait_ahead, 0};
+    while (!runs.empty() && runs.back().lowest_entry >= entry) {
+      run.best_start = std::max(run.best_start, runs.back().best_start);
+      runs.pop_back();
+    }
+    run.best_below = run.lowest_entry + run.best_start;
+    if (!runs.empty()) run.best_below = std::max(run.best_below, runs.back().best_below);
+    runs.push_back(run);
+    worst = std::max(worst, wait_ahead + run.best_below - entry);
+    if (event.to_hist) queued++;
+  }
+  return cycles_to_ns(worst);
+}
+
 const char* kind_name(SwitchKind kind) {
   switch (kind) {
     case SwitchKind::kNormal:
@@ -293,12 +340,30 @@ std::string test_stress_mix(const TestArgs& args) {
   uint32_t number = 0x100;
   int64_t next_slot = start + uniform(rng, 1, 3) * kUs;
 
-  while (next_slot < end - 5 * kUs) {
-    run_to(next_slot);
+  // A switch must be done 40 us after its slot, later by the backlog of the events below its T.
+  // The backlog is only worked out once the 40 us have run out.
+  uint64_t pending_time = 0;
+  double backlog_used_ns = 0;
+  int64_t late_backlog = 0;
+  auto wait_done = [&](int64_t from, const char* what) {
+    int64_t limit = from + 40 * kUs;
+    bool extended = false;
     while (busy()) {
-      if (bench.h.now_time() > next_slot + 40 * kUs) fail("a switch was not done within 40 us");
+      if (bench.h.now_time() > limit) {
+        if (extended) fail(what);
+        double backlog = backlog_below_ns(bench, pending_time);
+        backlog_used_ns = std::max(backlog_used_ns, backlog);
+        limit += static_cast<int64_t>(backlog) * kNs;
+        extended = true;
+        continue;
+      }
       step();
     }
+  };
+
+  while (next_slot < end - 5 * kUs) {
+    run_to(next_slot);
+    wait_done(next_slot, "a switch was not done within 40 us and its backlog");
 
     // counters mid-scan
     if (chance(rng, 0.5)) snapshots.push_back(bench.snapshot_counters());
@@ -357,11 +422,15 @@ std::string test_stress_mix(const TestArgs& args) {
     if (kind == SwitchKind::kLate) {
       // A switch is late only once a single at or above T has been calibrated, and the model
       // places a late cut at or above M - S. T goes below both, clear of the model's ambiguous
-      // band, and after the first single of the scan.
+      // band, and after the first single of the scan. An overloaded histogrammer holds back
+      // calibration by up to the backlog, so T also goes below that.
       const int64_t now = bench.h.now_time();
       int64_t merge = now + difference(bench.model->m_time(), static_cast<uint64_t>(now));
       int64_t floor = std::min(watermark, merge - static_cast<int64_t>(bench.skew_register));
-      int64_t past = floor - uniform(rng, 500, 3000) * kNs;
+      double backlog = backlog_below_ns(bench, static_cast<uint64_t>(now) & kTimeMask);
+      backlog_used_ns = std::max(backlog_used_ns, backlog);
+      late_backlog = static_cast<int64_t>(backlog) * kNs;
+      int64_t past = floor - late_backlog - uniform(rng, 500, 3000) * kNs;
       if (past > start + 200 * kNs) {
         time = past;
       } else {
@@ -410,6 +479,7 @@ std::string test_stress_mix(const TestArgs& args) {
       bench.arm_switch(wrapped, flags, number);
       expect_late.push_back(kind == SwitchKind::kLate);
     }
+    pending_time = wrapped;
 
     // a late switch fires at once with a cut that the block picks and the model takes
     if (kind == SwitchKind::kLate) {
@@ -419,7 +489,7 @@ std::string test_stress_mix(const TestArgs& args) {
       uint64_t cut = bench.apb.read(regs::kCutTimeLo) |
                      (static_cast<uint64_t>(bench.apb.read(regs::kCutTimeHi) & 0xFFFF) << 32);
       int64_t lead = difference(cut, wrapped);
-      if (lead < 0 || lead > 8 * kUs) {
+      if (lead < 0 || lead > 8 * kUs + late_backlog) {
         fail("late cut of switch " + std::to_string(number) + " is not shortly after its T");
       }
       bench.model->set_late_cut(expect_late.size() - 1, cut);
@@ -438,12 +508,7 @@ std::string test_stress_mix(const TestArgs& args) {
   memory.aw_ready_rate = aw_rate;
   memory.w_ready_rate = w_rate;
   bench.drain();
-  while (busy()) {
-    if (bench.h.now_time() > end + bench.max_skew() + 40 * kUs) {
-      fail("the last switch never finished");
-    }
-    step();
-  }
+  wait_done(end + bench.max_skew(), "the last switch never finished");
   fc::Model unresolved = *bench.model;
   bench.model->finish();
 
@@ -538,12 +603,12 @@ std::string test_stress_mix(const TestArgs& args) {
 
   size_t late = 0;
   for (const auto& single : bench.model->singles()) late += single.fate == fc::Fate::kLate;
-  char text[200];
+  char text[240];
   std::snprintf(text, sizeof text,
                 " rate=%.0f links=%d switches=%zu active writes=%zu drops=%zu stalls=%zu late=%zu "
-                "ring=%u",
+                "ring=%u backlog=%.0f ns",
                 config.rate_mcps, link_count, switches.size(), active_writes, drops, stalls, late,
-                ring_size);
+                ring_size, backlog_used_ns);
   std::string summary = bench.summary + text;
   for (const auto& [name, count] : tally) summary += " " + name + "=" + std::to_string(count);
   return summary;

@@ -117,12 +117,6 @@ reason. An entry for a failing test begins with its failing runs in backquotes, 
 and seed, with the configuration after them outside the default one and `dig:` before a run of the
 digitizer. Those runs do not fail `make test`, and every other run of the same test does.
 
-- `stress_mix`: seed 6 fails on its own stimulus. Its random bank after switch 264 asks the
-  histogrammer for more than the memory model's write channel takes (the block accepts about 77 M
-  increments/s against the rated 40 M/s), so the calibration stage falls 4.6 us behind link time.
-  The test's 40 us limit for a switch to complete, and its choice of a late T from model time,
-  assume that the block keeps up, so switch 267 is reported as not done. With the limit raised the
-  switch fires and completes. The switch path itself is checked by `switch_cancel_rearm`.
 - `hist_worst_latency_1`, `hist_worst_latency_2`: the histogram count latency target is missed.
   The merge wait (S + 64 ns) and one 300 ns memory latency leave about 84 ns for the rest of the
   path, and an increment queued behind 24 fill returns takes longer. The bound derived in

@@ -52,8 +52,51 @@ stated reason.
 Each line of a list in ``dv/tests/cases`` names a test, a seed and optionally a build configuration
 (``default``, ``nohist``, ``nodelayed`` or ``minimal``). ``make test`` builds each configuration
 that the lists name, runs the model self-test, the unit testbenches and every line, and fails on any
-failure other than a test named in backquotes in the known-issues list (*Fuchu-CDU*, section Known
-issues).
+failure other than a run listed as a known failure.
+
+A run is named by its test and seed, with the configuration appended outside the default one
+(``stress_mix_6``, ``epoch_switch_1_nohist``). The digitizer's runs carry the prefix ``dig:``
+(``dig:pileup_pairs_3_ch8``), and the model self-test, unit testbenches and system test are named
+``model_selftest``, ``unit_<name>`` and ``system``. A known failure is a run named in backquotes at
+the head of an entry of the known-issues list (*Fuchu-CDU*, section Known issues). Every other run
+of the same test must pass, and a listed run that passes is reported so that its entry can go.
+
+Blocks
+------
+
+The repository holds two blocks, ``cdu`` (top ``fc_cdu``) and ``dig`` (the digitizer, top
+``fc_dig``). ``make lint``, ``elab``, ``test``, ``coverage`` and ``mutants`` run both, and
+``BLOCK=cdu`` or ``BLOCK=dig`` restricts them to one. Each block has its own parts, listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - ``cdu``
+     - ``dig``
+   * - file list
+     - ``rtl/fc_cdu.f``
+     - ``rtl/fc_dig.f``
+   * - lint and elaboration configurations
+     - ``default``, ``nohist``, ``nodelayed``, ``minimal``
+     - ``dig_default`` (``Channels`` 64), ``dig_ch8`` (``Channels`` 8)
+   * - test lists and their configurations
+     - ``dv/tests/cases/*.list``
+     - ``dv/tests/cases/dig/*.list``, with ``default``, ``ch8`` and ``ch16``
+   * - top-level testbench
+     - ``dv/tb/build.sh``, binary ``fc_tb``
+     - ``dv/dig/tb/build.sh``, binary ``fc_dig_tb``
+   * - model self-test, unit and system testbenches
+     - ``dv/model``, ``dv/unit/<name>/run.sh``
+     - ``dv/dig/model``, ``dv/dig/unit/<name>/run.sh``, ``dv/dig/system/run.sh``
+   * - mutant table
+     - ``dv/mutants/table.tsv``
+     - ``dv/mutants/dig/table.tsv``
+
+A block asked for by name whose file list is missing fails every target. While the digitizer is
+being written on its own branch, the default run skips ``dig`` when ``rtl/fc_dig.f`` is missing and
+prints that it did. ``PENDING_BLOCKS`` in the ``Makefile`` names the blocks that may be skipped this
+way.
 
 .. list-table::
    :header-rows: 1
@@ -72,6 +115,16 @@ issues).
      - histogram totals, in-flight merges, saturation, errors, rate and latency
    * - ``release.list``
      - the window range ends, the rated sort rate, and switches in the reduced builds
+   * - ``stress.list``
+     - random scans with links that drop out, fall silent and stall, write-channel stalls, active
+       table writes, and random epoch, frame and gate switches, late arms and cancels
+
+Some banks of ``stress_mix`` ask the histogrammer for more increments than it takes, and the links
+are then held back. A switch must be done 40 us after its slot plus the largest backlog B(p) of the
+events below its T, with B(p) as given in *Fuchu-CDU interface*, section Histogram, and computed
+from the model. The T of a late arm goes below the floor by that backlog as well, because an
+overloaded histogrammer holds back calibration and a switch is late only once a single at or
+above T has been calibrated.
 
 The tests of ``release.list`` cover requirements that no other top-level test reached.
 
@@ -114,7 +167,9 @@ Unit testbenches
      - *Histogrammer*, section Unit testbench
 
 Each script builds its own Verilator harness with assertions on and runs fixed seeds. They run as
-entries of ``make test``.
+entries of ``make test``. With ``FC_COVERAGE_DIR`` set, the link bench of ``dv/unit/merge``, the
+coincidence bench and the histogram bench are built with ``--coverage-user`` and write the hits of
+the RTL cover points into that folder, one file per run.
 
 Release
 -------
@@ -187,9 +242,6 @@ The following were not run for the release.
    * - ``make ci`` pinned to two cores
      - A run on the release tree was started and did not complete. From the CPU time of the full run
        it would take about 112 minutes.
-   * - cover points of the unit testbenches in ``make coverage``
-     - They are read from the unit builds instead, and the points reached only there are waived
-       with their counts.
 
 Mutant analysis
 ---------------
@@ -248,26 +300,44 @@ not build or its line no longer holds the old text, and a later draw adds rows a
 Running
 ~~~~~~~
 
-``scripts/mutants.py run --units "<units>"`` takes the rows of those units (``--ids`` adds rows by
-number). For every row it copies ``rtl/``, ``dv/``, ``scripts/`` and ``sw/`` into the build folder,
-applies the fault, elaborates ``fc_cdu`` with Verilator, builds the row's test and runs it. A
-failing test kills the mutant, and this includes an assertion and the testbench watchdog. A build
-error and a time-out (``--timeout``, 1,800 s by default) are never kills.
+``scripts/mutants.py run --block <block> --units "<units>"`` takes the rows of those units from the
+block's table (``--ids`` adds rows by number). For every row it copies ``rtl/``, ``dv/``,
+``scripts/`` and ``sw/`` into the build folder, applies the fault, elaborates the block's top with
+Verilator, builds the row's test and runs it. A failing test kills the mutant, and this includes an
+assertion and the testbench watchdog. A build error and a time-out (``--timeout``, 1,800 CPU seconds
+by default) are never kills, and neither is a row whose unit testbench does not exist.
 
-Before the rows run, the unmodified testbench is built in a copy laid out like a mutant's, and each
-top-level test named in the rows must pass on it. The Verilator builds of ``make test``, ``make
-coverage`` and ``make mutants`` go through ccache, which ``.ci/run`` installs, with its store in the
-build folder. The testbench build gives Verilator paths relative to the
-repository and turns output grouping off, so a mutant generates the same C++ as the unmodified
-design wherever its line does not reach, and only those files are compiled again. Mutants run in
-parallel (``--jobs``, which ``make mutants`` sets to ``JOBS``), and each build is limited to
-``--build-jobs`` make jobs (1 under ``make mutants``) through ``JOBS`` and ``OMP_NUM_THREADS``. The
-run ends with the count of killed, waived and surviving rows and its wall time, and ``--record``
-writes ``killed`` into the status column.
+Before the top-level rows run, the unmodified testbench is built in a copy laid out like a mutant's,
+and each top-level test named in the rows must pass on it. A test listed in ``REDUCED_SIZE`` of the
+script runs first at that smaller size (``NumLinks`` or ``Channels``), with its own unmodified
+build, and a mutant that survives there runs again at the full size. The full-size unmodified build
+is made only when a row needs it. ``smoke``, ``table_readback`` and ``list_flush`` run at 4 links.
+``scan_random``, whose scans use the crystals of all 32 links, ``list_stall`` and ``epoch_switch``,
+whose table loads are refused at 4 links, and ``link_enable``, which drives 9 links, run at the full
+size. A top-level run takes a few seconds (``scan_random`` about 2.5 s), so a mutant's cost is
+almost all in its build.
 
-``--survey`` runs, after the row's own test, every entry of ``dv/tests/cases/regression.list``
-against each top-level mutant and lists the tests that kill it. It is used to choose a row's test
-and is not part of CI.
+Mutant builds differ from the testbench build in three ways, all to save compiler time. The
+generated C++ is compiled at ``-O1``, Verilator splits its output into files of about 4,000
+statements (``--output-split 4000 --output-split-cfuncs 1000``), and every build goes through
+ccache, which ``.ci/run`` installs, with its store in the build folder. The testbench build gives
+Verilator paths relative to the repository and turns output grouping off, so a mutant generates the
+same C++ as the unmodified design wherever its line does not reach, and only those files are
+compiled again. A fault that changes a declaration in the generated header still recompiles every
+file.
+
+Every task of a run takes one processor, and ``--jobs`` (``JOBS`` under ``make mutants``) of them
+run at once: the equivalence proofs, the unmodified builds, and the rows. The run ends with the
+count of killed, waived and surviving rows and its wall time, and ``--record`` writes ``killed`` into
+the status column.
+
+``--survey`` runs, after the row's own test, every default-configuration entry of the block's
+regression list against each top-level mutant at the full size and lists the tests that kill it.
+It is used to choose a row's test and is not part of CI.
+
+``make mutants-draw BLOCK=<block> UNITS="<units>" COUNT=<n>`` draws n rows from the lines of those
+units and appends them to the block's table, for a unit whose share joins CI. A unit of ``dig`` maps
+to the file ``rtl/fc_dig_<unit>.sv`` and by default to the unit testbench of the same name.
 
 Survivors
 ~~~~~~~~~
@@ -280,10 +350,13 @@ again. At most two rows may be waived without a proof, each with its reason in t
 Results
 ~~~~~~~
 
-The table holds 30 rows. Rows 5, 6, 11, 13, 21, 26 and 27 left it when their lines were changed
-or no longer held their text exactly once, and rows 31 to 37 were drawn in their place. Rows 10, 17
-and 22 are proved equivalent. No row is waived. Every other row is killed by the test named in its
-row. ``make mutants`` runs the rows of the units named in ``MUTANT_UNITS``, which holds every unit.
+The table of ``cdu`` holds 32 rows. Rows 5, 6, 11, 26 and 27 left it when their lines were changed
+or no longer held their text exactly once, and rows 31 to 37 were drawn in their place. Rows 13 and
+21 had been taken out with them although their text still stands in ``rtl/fc_ingress.sv``, and they
+are back at the lines that now hold it. Rows 10, 17 and 22 are proved equivalent. No row is waived.
+Every other row is killed by the test named in its row. ``make mutants`` runs the rows of the units
+named in ``MUTANT_UNITS_cdu``, which holds every unit of ``cdu``, and ``MUTANT_UNITS_dig``, which
+is empty until the digitizer's rows are drawn.
 
 Formal proofs
 -------------
@@ -344,18 +417,22 @@ needs. Each property also runs as a concurrent assertion in the testbenches (``m
 Coverage
 --------
 
-``make coverage`` builds the top-level testbench with Verilator line, branch and user coverage, runs
-the default-configuration entries of every regression list and reports line and branch coverage of
-``rtl/`` counted per source line with all instances merged. It fails below 90 percent, when a run
-leaves no coverage data, or when a line of the merged data cannot be parsed. Exclusions are listed
-with their reasons in ``scripts/coverage_exclusions.txt``, which holds none.
+``make coverage`` builds the top-level testbench of each block with Verilator line, branch and user
+coverage, runs the default-configuration entries of the block's regression lists and its unit
+testbenches, and reports line and branch coverage of the files in the block's file list, counted per
+source line with all instances merged. It fails below 90 percent, when a run leaves no coverage
+data, or when a line of the merged data cannot be parsed. Exclusions are listed with their reasons
+in ``scripts/coverage_exclusions.txt``, which holds none. In ``make ci`` the test stage builds the
+default configuration with coverage and its runs write the data, which the coverage stage then
+reports (``COVERAGE_STAGE=--report-only``).
 
-The report also lists every SVA cover point written in ``rtl/`` (``FC_COVER`` or a labelled
-``cover property``) as ``module.name``, with the number of its instances that were hit and its
-count summed over all instances. A point that no run hits, or that the default build does not
-contain, fails the target unless ``scripts/cover_waivers.txt`` names it with its reason. A waiver
-that names no cover point fails it too. The cover points of the unit testbenches are not
-collected.
+The report also lists every SVA cover point written in the block's files (``FC_COVER`` or a
+labelled ``cover property``) as ``module.name``, with the number of its instances that were hit
+and its count summed over all instances. The unit testbenches add their hits and instances to those
+of the top-level runs, so a point that only the link bench reaches (a lag of 2^36 LSB, or a real
+module jump of 2^40 LSB) is counted there. A point that no run hits, or that the default build does
+not contain, fails the target unless ``scripts/cover_waivers.txt`` names it with its reason. A
+waiver that names no cover point of the block, or a point that is hit, fails it too.
 
 Gate-level simulation
 ---------------------

@@ -36,17 +36,5 @@ export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_ste
 export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
 
-# A unit that is mostly macros leaves the macro placer no valid tiling at 40 percent. A unit that
-# carries both configuration banks or whole groups on its ports needs a core perimeter of about
-# 0.1 um per pin for pin sites.
-FC_UTIL_fc_coinc_hold = 15
-FC_UTIL_fc_coinc_history = 20
-FC_UTIL_fc_hist_exec = 20
-FC_UTIL_fc_calib = 20
-FC_UTIL_fc_coinc_former = 1
-FC_UTIL_fc_coinc_fov = 1
-FC_UTIL_fc_hist_addr = 3
-FC_UTIL_fc_lor = 10
-FC_UTIL_fc_hist = 10
 export CORE_UTILIZATION = $(or $(FC_UTIL_$(FC_TOP)),40)
 export PLACE_DENSITY = 0.50

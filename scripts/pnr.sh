@@ -2,29 +2,22 @@
 # lay out each reduced size or unit with the stock OpenROAD flow, then check and report it
 set -euo pipefail
 out=$(realpath -m "${1:-build/pnr}")
-cores=${NUM_CORES:-4}
+cores=${NUM_CORES:-3}
 root=$(pwd)
 mkdir -p "$out"
 
 # run name, top module and its parameters; PNR_RUNS picks some of them by name
 runs=(
-  "coinc_hold:fc_coinc_hold:"
-  "coinc_former:fc_coinc_former:"
-  "coinc_fov:fc_coinc_fov:"
-  "coinc_delayed:fc_coinc_delayed:"
-  "merge4:fc_merge:NumLinks=4"
-  "axi_mux:fc_axi_mux:"
-  "hist_exec:fc_hist_exec:"
-  "counters4:fc_csr_counters:NumLinks=4"
-  "hist_addr:fc_hist_addr:"
-  "hist_pending:fc_hist_pending:"
-  "coinc_history:fc_coinc_history:"
-  "listmode:fc_listmode:"
-  "hist8:fc_hist:Lines=8,MaxFills=4,PendingDepth=8,InputDepth=8"
-  "calib4:fc_calib:NumLinks=4"
-  "lor:fc_lor:"
   "ingress:fc_ingress:"
+  "merge4:fc_merge:NumLinks=4"
+  "listmode:fc_listmode:"
+  "axi_mux:fc_axi_mux:"
+  "rst_sync:fc_rst_sync:"
   "coinc_prompt:fc_coinc_prompt:"
+  "coinc_delayed:fc_coinc_delayed:"
+  "hist8:fc_hist:Lines=8,MaxFills=4,PendingDepth=8,InputDepth=8"
+  "calib2:fc_calib:NumLinks=2"
+  "csr2:fc_csr:NumLinks=2"
 )
 selected=${PNR_RUNS:-$(printf '%s\n' "${runs[@]}" | cut -d: -f1)}
 

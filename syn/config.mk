@@ -33,6 +33,10 @@ export MACRO_PLACE_HALO = 5 5
 # router, whose DRC count decides the run.
 export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose \
   -allow_congestion
+# The register file macros ask for 50 ps of hold on their write pins at BC, and the repair that
+# stops at zero slack left such a path 0.7 ps short after routing, so hold is repaired to 20 ps.
+export HOLD_SLACK_MARGIN = 20
+
 export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
 

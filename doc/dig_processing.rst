@@ -1,0 +1,233 @@
+Digitizer processing
+====================
+
+Each channel turns its samples into records, the interpolation turns records into singles, and the
+sort and the merge put the singles of the digitizer and of its cascade input into one time-ordered
+stream. This page gives the arithmetic of every step exactly enough to compute every single and
+count from the samples driven. The ports, registers and timing are given in :doc:`dig_interface`.
+
+Samples are numbered by the cycle in which they are taken, so x[n] is the sample of cycle n and T(n)
+its time. All arithmetic is on integers of the widths given, without rounding unless stated.
+``>>`` on a signed value is an arithmetic shift (it rounds toward minus infinity). The settings are
+written by their register field names, with the value that applies to the sample in question.
+
+Channel
+-------
+
+Every channel processes every sample. A channel is active for sample n when ``ENABLE`` and its
+channel enable apply to sample n. Only an active channel starts pulses. After reset the delay lines
+hold zeros, as if every earlier sample had s = 0, c = 0 and p below any threshold.
+
+Baseline
+~~~~~~~~
+
+The baseline B[n] is a 12-bit value. With baseline shift k = 0, or while the channel enable is
+clear, B[n] = ``BASELINE`` and the 20-bit accumulator is set to a[n + 1] = 256 ``BASELINE``.
+Otherwise the baseline is tracked:
+
+   B[n] = (a[n] + 128) >> 8
+
+   a[n + 1] = a[n] + ((256 x[n] - a[n]) >> k), when the channel is idle and armed at sample n and
+   s[n] < ``THRESHOLD``
+
+   a[n + 1] = a[n], otherwise
+
+The channel is idle at sample n when no pulse is in progress (see Pulses). The accumulator stays
+between its old value and 256 x[n], so B never leaves 0 to 4095. A rounded value always lies within
+one LSB of a constant input for k up to 7. Tracking starts from ``BASELINE`` when it is switched on.
+
+The baseline-corrected signal is the 13-bit signed s[n] = x[n] - B[n].
+
+Trigger and re-arm
+~~~~~~~~~~~~~~~~~~
+
+The leading-edge trigger fires at sample n when the channel is active, armed at sample n and s[n] >=
+``THRESHOLD``. It then disarms. A disarmed channel re-arms after a sample with s below the re-arm
+level ``THRESHOLD - HYSTERESIS``, taken as a signed value. The armed state after sample n is:
+
+* armed, if the channel is not active for sample n,
+* disarmed, if the trigger fires at sample n,
+* armed, if s[n] < ``THRESHOLD - HYSTERESIS``,
+* unchanged, otherwise.
+
+The channel is armed after reset.
+
+Timing and pile-up signals
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The constant-fraction signal is the 18-bit signed
+
+   c[n] = 16 s[n - D] - F s[n]
+
+with D and F from ``CFD``. The pile-up differentiator is the 14-bit signed p[n] = s[n] - s[n - E].
+Sample n is above the pile-up threshold when p[n] >= ``PILEUP`` threshold, and a pile-up edge is
+at sample n when the channel is active, sample n is above the threshold and sample n - 1 was not.
+The differentiator has its own short delay E, because with the CFD delay it would stay above its
+threshold for D samples after every edge and hide a second pulse.
+
+Pulses
+~~~~~~
+
+A pulse starts at its trigger sample t. With G = ``GATE``, R = ``PRE`` and I = ``INSPECT``, its gate
+is the samples t - R to g = t - R + G - 1, which includes t because R < G. The pulse is in progress
+at the samples after t until it completes, at sample t + I at the latest. The channel handles one
+pulse at a time. For each sample n at which the channel is active, the rules below apply in order.
+
+#. A pulse in progress whose sample t + I is n completes, and no pulse is then in progress.
+#. With no pulse in progress, a pulse starts at t = n if the trigger fires at n, or if a pile-up
+   edge is at n while the channel is disarmed. It is flagged as sitting on a tail if s[n - 4] >=
+   ``THRESHOLD - HYSTERESIS``, because a sample that far before the trigger is normally on the
+   baseline.
+#. A pulse in progress with n <= g (inside its gate) that sees a pile-up edge at n, with n - t > 2,
+   is flagged, and the edge is counted as a pile-up loss. The second pulse makes no record.
+#. A pulse in progress with n > g (after its gate) is flagged and completes at n if the trigger fires
+   at n or a pile-up edge is at n with n - t > 2. A new pulse, also flagged, starts at t = n.
+
+Pile-up edges in the two samples after the trigger are ignored, because they belong to the pulse's
+own rise. The trigger does not start a pulse inside a gate. After the gate the trigger is often
+still disarmed by the first pulse's tail, and rule 4 then lets the pile-up edge start the second
+pulse's own record, with its own window and gate. A pulse that starts more than I samples after the
+first one is not flagged by these rules, though it may sit on the tail (rule 2).
+
+.. list-table:: Second edge at sample t2 after a trigger at t
+   :header-rows: 1
+
+   * - t2
+     - first pulse
+     - second pulse
+   * - t + 1 or t + 2
+     - not affected
+     - ignored
+   * - t + 3 to g
+     - flagged
+     - no record, counted as a pile-up loss
+   * - g + 1 to t + I - 1
+     - flagged, completes at t2
+     - starts at t2, flagged
+   * - t + I and later
+     - complete
+     - starts at t2 on the trigger, or on a pile-up edge while disarmed, and is flagged only if on
+       a tail
+
+Each started pulse counts a trigger. Clearing the channel enable or ``ENABLE`` abandons a pulse in
+progress without a record or a count.
+
+When a pulse completes, the channel finds its crossing, its energy and its saturation.
+
+* The crossing is the first sample m in the window t - 3 <= m <= g with c[m - 1] <= 0 < c[m]. The
+  fraction derived from it is therefore always below one. A pulse without a crossing makes no
+  record and is counted as a trigger without a crossing.
+* The energy sum is the signed sum of s[j] over the gate, t - R <= j <= g.
+* The pulse is saturated, and counted once, if some x[j] of its gate is 4095.
+
+A pulse with a crossing makes a record of c[m - 1], c[m], T(m - 1), the energy sum, the pile-up flag
+and the ``ESHIFT`` and reject mode that applied to its trigger sample. A flagged record is counted as
+flagged. In reject mode it is then dropped. Any other record enters the channel's 2-entry queue, or
+is dropped and counted as a queue loss if both entries are taken. A record leaves the queue, and is
+counted as sent, when the collect tree takes it.
+
+Two records of one channel can leave the queue out of time order, because the second pulse's window
+starts 3 samples before its trigger, which can lie before the first pulse's crossing.
+
+Channel watermark
+~~~~~~~~~~~~~~~~~
+
+Beside its queue each channel offers a watermark, a lower bound on the time T(m - 1) of every record
+it can still offer. Let n be the newest sample whose rules have been applied. The watermark is the
+minimum of the times of the records in the queue, T(m - 1) of a pulse in progress whose crossing has
+been found, and T(n - 3), which bounds both a pulse whose crossing is still to come and a trigger at
+the next sample. It is always valid out of reset.
+
+Interpolation
+-------------
+
+The collect tree takes one record per cycle from the channel queues by round robin. The
+interpolation computes the 8-bit fraction of the crossing
+
+   f = floor(256 (-c[m - 1]) / (c[m] - c[m - 1]))
+
+which lies in 0 to 255 because 0 <= -c[m - 1] < c[m] - c[m - 1]. It is computed by restoring division
+with one quotient bit per stage. The single then gets:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - time
+     - T(m - 1) + ``TIME_OFFSET`` + ``FINE[f]``, both sign-extended, modulo 2^48
+   * - energy
+     - the energy sum clamped at zero, shifted right by ``ESHIFT``, and saturated to 4095
+   * - local crystal index
+     - ``CRYSTAL`` of the record's channel, bit 10 clear
+   * - pile-up flag
+     - the record's flag (always set here in flag mode, never set in reject mode)
+   * - bit 60
+     - zero
+
+Fine-time table
+~~~~~~~~~~~~~~~
+
+The table has 256 signed 10-bit entries in LSB, one per fraction, so a correction can reach from
+-512 to +511 LSB (two samples either way). Its reset value is the identity, ``FINE[f] = f``, which
+gives linear interpolation between the two samples.
+
+Linear interpolation of a real pulse shape has an error that depends on the phase of the crossing
+within the sample period, and because c scales with the amplitude, the fraction depends on that
+phase only. Software removes the error by mapping fractions to phases through their distribution.
+
+#. With the identity table loaded, collect N singles (at least 100,000) of pulses that arrive at
+   random phase to the sample clock, from one channel or from all channels of a uniform detector.
+   Each single's fraction is f = (time - ``TIME_OFFSET``) mod 256.
+#. Histogram the fractions into h[0] to h[255] and form the cumulative count C(f) = h[0] + ... +
+   h[f - 1].
+#. Load ``FINE[f] = floor((256 (2 C(f) + h[f]) + N) / (2 N))``, which is 256 (C(f) + h[f] / 2) / N
+   rounded to the nearest integer, and lies in 0 to 256.
+
+The fine time is then the estimated phase of the crossing within the sample period. The fixed delay
+between a pulse's start and its crossing is the same for every amplitude, and is absorbed in
+``TIME_OFFSET``.
+
+Order
+-----
+
+Watermarks
+~~~~~~~~~~
+
+Every stage from the channel queues to the sort buffer registers, beside any record it holds, a
+watermark that is the minimum of its inputs' watermarks and the times of the records it holds. That
+includes the nodes of the collect tree, every stage of the divider and every skid register. The
+watermark that reaches the sort is therefore a lower bound on every single that is not yet in its
+buffer, wherever the record is. Up to the fine-time table the watermarks are in raw time (the time
+T(m - 1) of the records). The table stage turns them into single time as W_in + ``TIME_OFFSET`` -
+512, because no table entry can move a single earlier than that, and takes the minimum with the final
+times of the singles it holds.
+
+Sort
+~~~~
+
+The sort buffer holds up to 32 singles in order of time, then local crystal index. Its head is
+released when its time is strictly before the watermark W that reaches the sort, so a single with an
+equal time and a lower index can still arrive and precede it. When the buffer is full it stops the
+collect tree, the channel queues fill, and further records are lost as queue losses. Order is kept
+and nothing deadlocks, because W rises as the channels drain or time passes. The sort's own watermark
+toward the merge is the minimum of W and its head's time.
+
+Merge
+~~~~~
+
+The merge takes the local stream from the sort and the upstream stream from the cascade FIFO. Each
+side offers its head, or with no head its term: the sort's watermark on the local side, and U (see
+:doc:`dig_interface`, section Cascade input) on the upstream side. The upstream side is absent while
+the cascade input is not active and its FIFO is empty. Keys compare by time, then local crystal
+index, and an upstream single goes first on equal keys.
+
+* The local head is released if the upstream side is absent, or if it is before the upstream head,
+  or, with no upstream head, if its time is strictly before U.
+* The upstream head is released if it is not after the local head, or, with no local head, if its
+  time is strictly before the sort's watermark.
+
+While U is unknown neither rule releases a local single. The merge floor that the link uses for its
+heartbeats is the minimum of both sides' offers (the upstream one only while that side is present)
+and of any single between the merge and the output buffer. It is unknown while U is unknown and the
+upstream side is present without a head.

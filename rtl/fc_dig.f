@@ -8,9 +8,12 @@ rtl/fc_skid.sv
 rtl/fc_dig_time.sv
 rtl/fc_dig_channel.sv
 rtl/fc_dig_collect.sv
+rtl/fc_dig_interp_div.sv
 rtl/fc_dig_interp.sv
 rtl/fc_dig_sort.sv
 rtl/fc_dig_cascade.sv
 rtl/fc_dig_link.sv
+rtl/fc_dig_csr_counters.sv
+rtl/fc_dig_csr_irq.sv
 rtl/fc_dig_csr.sv
 rtl/fc_dig.sv

@@ -95,6 +95,10 @@ module fc_dig
   casc_count_t                    casc_count;
   logic                           heartbeat_sent;
 
+  // port handshakes before the reset gate
+  logic                           casc_ready;
+  logic                           link_valid;
+
   fc_dig_time u_time (
       .clk_i   (clk_i),
       .rst_ni  (rst_n),
@@ -182,7 +186,7 @@ module fc_dig
       .time_i          (module_time),
       .heartbeat_time_i(heartbeat_time),
       .casc_tvalid_i   (casc_tvalid_i),
-      .casc_tready_o   (casc_tready_o),
+      .casc_tready_o   (casc_ready),
       .casc_tdata_i    (casc_tdata_i),
       .local_valid_i   (local_valid),
       .local_ready_o   (local_ready),
@@ -204,7 +208,7 @@ module fc_dig
       .in_ready_o      (merged_ready),
       .in_i            (merged_single),
       .in_floor_i      (merged_floor),
-      .link_tvalid_o   (link_tvalid_o),
+      .link_tvalid_o   (link_valid),
       .link_tready_i   (link_tready_i),
       .link_tdata_o    (link_tdata_o),
       .heartbeat_time_o(heartbeat_time),
@@ -241,5 +245,18 @@ module fc_dig
       .heartbeat_sent_i (heartbeat_sent),
       .irq_o            (irq_o)
   );
+
+  // the cascade input may accept and discard while it is idle, so both ports are held off until the
+  // reset release
+  assign casc_tready_o = casc_ready && rst_n;
+  assign link_tvalid_o = link_valid && rst_n;
+
+  `FC_ASSERT_HANDSHAKE(link, link_tvalid_o, link_tready_i, link_tdata_o)
+
+`ifndef SYNTHESIS
+  ports_quiet_in_reset :
+  assert property (@(posedge clk_i) !rst_n |-> !casc_tready_o && !link_tvalid_o && !apb_pready_o)
+  else $error("%m: a port accepts a transfer in reset");
+`endif
 
 endmodule

@@ -15,23 +15,20 @@ module fc_dig_csr_irq #(
   `include "fc_assert.svh"
 
   logic [Sources-1:0] raw_q;
-  logic               irq_q;
 
   // a source set in the cycle of its clear stays set
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       raw_q <= '0;
-      irq_q <= 1'b0;
     end else begin
       raw_q <= (raw_q & ~clear_i) | set_i;
-      irq_q <= |(raw_q & enable_i);
     end
   end
 
   assign raw_o = raw_q;
-  assign irq_o = irq_q;
+  assign irq_o = |(raw_q & enable_i);
 
-  `FC_ASSERT(irq_follows_status, irq_q == $past(|(raw_q & enable_i)))
+  `FC_ASSERT(set_is_seen, set_i != '0 |=> (raw_q & $past(set_i)) == $past(set_i))
   `FC_COVER(cov_set_and_clear, |(set_i & clear_i))
 
   for (genvar source = 0; source < Sources; source++) begin : g_cover

@@ -1,0 +1,279 @@
+#include "dig_model.h"
+
+#include <algorithm>
+#include <cstdio>
+
+namespace dig {
+
+unsigned cfd_fraction(int32_t before, int32_t after) {
+  int64_t numerator = -static_cast<int64_t>(before);
+  int64_t denominator = static_cast<int64_t>(after) - before;
+  return static_cast<unsigned>(numerator * 256 / denominator);
+}
+
+unsigned scale_energy(int32_t sum, unsigned shift) {
+  if (sum < 0) return 0;
+  int64_t value = static_cast<int64_t>(sum) >> shift;
+  return value > 4095 ? 4095u : static_cast<unsigned>(value);
+}
+
+std::string describe(const Single& single) {
+  char text[128];
+  std::snprintf(text, sizeof text, "%s time 0x%012llx local %u energy %u%s",
+                single.channel < 0 ? "upstream" : ("channel " + std::to_string(single.channel)).c_str(),
+                static_cast<unsigned long long>(single.time), single.local, single.energy,
+                single.pileup ? " pile-up" : "");
+  return text;
+}
+
+void Channel::reset() {
+  // samples before the first one read as zero, so indices start clear of the window reach
+  first_ = 16;
+  next_ = first_;
+  accumulator_ = 0;
+  baseline_ = 0;
+  armed_ = true;
+  above_ = false;
+  busy_ = false;
+  counts.fill(0);
+}
+
+void Channel::start(uint64_t index, bool flagged, const Settings& settings) {
+  busy_ = true;
+  pulse_.trigger = index;
+  pulse_.gate_end = index - settings.pre + settings.gate - 1;
+  pulse_.flagged = flagged;
+  pulse_.energy_shift = settings.energy_shift;
+  pulse_.reject = settings.pileup_reject;
+  counts[kTriggers]++;
+}
+
+void Channel::complete(std::vector<Record>& records) {
+  busy_ = false;
+  const Settings& settings = *settings_;
+  uint64_t t = pulse_.trigger;
+  uint64_t g = pulse_.gate_end;
+
+  bool saturated = false;
+  int64_t sum = 0;
+  for (uint64_t j = t - settings.pre; j <= g; j++) {
+    sum += signal(j);
+    if (j >= first_ && raw_[j % kHistory] == 4095) saturated = true;
+  }
+  if (saturated) counts[kSaturated]++;
+
+  for (uint64_t m = t - 3; m <= g; m++) {
+    if (!(cfd(m - 1) <= 0 && cfd(m) > 0)) continue;
+    Record record;
+    record.channel = index_;
+    record.sample_time = m - 1 < first_ ? 0 : time_[(m - 1) % kHistory];
+    record.cfd_before = cfd(m - 1);
+    record.cfd_after = cfd(m);
+    record.energy_sum = static_cast<int32_t>(sum);
+    record.energy_shift = pulse_.energy_shift;
+    record.pileup = pulse_.flagged;
+    record.trigger_time = t < first_ ? 0 : time_[t % kHistory];
+    if (pulse_.flagged) counts[kFlagged]++;
+    if (pulse_.flagged && pulse_.reject) return;
+    records.push_back(record);
+    return;
+  }
+  counts[kNoCrossing]++;
+}
+
+void Channel::step(unsigned sample, uint64_t time, bool active, const Settings& settings,
+                   const ChannelSettings& channel, std::vector<Record>& records) {
+  settings_ = &settings;
+  const uint64_t n = next_++;
+  const int32_t threshold = static_cast<int32_t>(channel.threshold);
+  const int32_t rearm = threshold - static_cast<int32_t>(settings.hysteresis);
+
+  // baseline
+  bool tracked = settings.baseline_shift != 0 && channel.enable;
+  int32_t baseline = tracked ? static_cast<int32_t>((accumulator_ + 128) >> 8)
+                             : static_cast<int32_t>(channel.baseline);
+  int32_t s = static_cast<int32_t>(sample) - baseline;
+  baseline_ = static_cast<unsigned>(baseline);
+  bool armed_before = armed_;
+  bool idle_before = !busy_;
+  if (!tracked) {
+    accumulator_ = 256 * channel.baseline;
+  } else if (idle_before && armed_before && s < threshold) {
+    int32_t step = (256 * static_cast<int32_t>(sample) - static_cast<int32_t>(accumulator_)) >>
+                   settings.baseline_shift;
+    accumulator_ = static_cast<uint32_t>(static_cast<int32_t>(accumulator_) + step);
+  }
+
+  // delay lines
+  signal_[n % kHistory] = s;
+  raw_[n % kHistory] = static_cast<uint16_t>(sample);
+  time_[n % kHistory] = time;
+  int32_t c = 16 * signal(n - settings.cfd_delay) - static_cast<int32_t>(settings.cfd_fraction) * s;
+  cfd_[n % kHistory] = c;
+  int32_t p = s - signal(n - settings.pileup_delay);
+  bool above = p >= static_cast<int32_t>(settings.pileup_threshold);
+  bool edge = active && above && !above_;
+  above_ = above;
+
+  bool fires = active && armed_before && s >= threshold;
+
+  if (!active) {
+    busy_ = false;
+  } else {
+    bool in_progress = busy_;
+    if (in_progress && n == pulse_.trigger + settings.inspect) {
+      complete(records);
+      in_progress = false;
+    }
+    if (!in_progress) {
+      if (fires || (edge && !armed_before)) start(n, signal(n - 4) >= rearm, settings);
+    } else if (n <= pulse_.gate_end) {
+      if (edge && n - pulse_.trigger > 2) {
+        pulse_.flagged = true;
+        counts[kPileupLoss]++;
+      }
+    } else if (fires || (edge && n - pulse_.trigger > 2)) {
+      pulse_.flagged = true;
+      complete(records);
+      start(n, true, settings);
+    }
+  }
+
+  // re-arm
+  if (!active)
+    armed_ = true;
+  else if (fires)
+    armed_ = false;
+  else if (s < rearm)
+    armed_ = true;
+}
+
+bool Cascade::beat(uint64_t data, Single& single, std::array<uint64_t, kGlobalCounts>& counts) {
+  unsigned kind = static_cast<unsigned>(data >> 62);
+  if (kind >= 2) {
+    counts[kCascadeReserved]++;
+    counts[kDropReserved]++;
+    return false;
+  }
+  if (kind == 1) {
+    counts[kCascadeHeartbeat]++;
+    uint64_t time = data & kTimeMask;
+    if (reference_ && time_before(time, last_)) {
+      counts[kDropBackward]++;
+      return false;
+    }
+    reference_ = true;
+    last_ = time;
+    return false;
+  }
+  counts[kCascadeSingle]++;
+  if (!reference_) {
+    counts[kDropNoReference]++;
+    return false;
+  }
+  int64_t step = static_cast<int64_t>((((data & kLowMask) - last_) & kLowMask) << 27) >> 27;
+  if (step < 0) {
+    counts[kDropBackward]++;
+    return false;
+  }
+  last_ = (last_ + static_cast<uint64_t>(step)) & kTimeMask;
+  single.time = last_;
+  single.local = static_cast<unsigned>(data >> 37) & 0x7FF;
+  single.energy = static_cast<unsigned>(data >> 48) & 0xFFF;
+  single.pileup = (data >> 61) & 1;
+  single.channel = -1;
+  return true;
+}
+
+Model::Model(int channel_count) : channels(channel_count) {
+  channel_settings.resize(channels);
+  for (int i = 0; i < channels; i++) {
+    units.emplace_back(i);
+    channel_settings[i].crystal = static_cast<unsigned>(i);
+  }
+  reset();
+}
+
+void Model::reset() {
+  settings = Settings();
+  for (int i = 0; i < channels; i++) {
+    channel_settings[i] = ChannelSettings();
+    channel_settings[i].crystal = static_cast<unsigned>(i);
+    units[i].reset();
+  }
+  for (int i = 0; i < kFineEntries; i++) fine[i] = i;
+  records.clear();
+  local.clear();
+  upstream.clear();
+  global.fill(0);
+  cascade.reset();
+}
+
+Single Model::interpolate(const Record& record) const {
+  Single single;
+  unsigned fraction = cfd_fraction(record.cfd_before, record.cfd_after);
+  single.time = (record.sample_time + static_cast<uint64_t>(settings.time_offset) +
+                 static_cast<uint64_t>(static_cast<int64_t>(fine[fraction]))) &
+                kTimeMask;
+  single.local = channel_settings[record.channel].crystal & 0x3FF;
+  single.energy = scale_energy(record.energy_sum, record.energy_shift);
+  single.pileup = record.pileup;
+  single.channel = record.channel;
+  return single;
+}
+
+void Model::cycle(uint64_t raw_time, const std::vector<uint16_t>& samples) {
+  for (int i = 0; i < channels; i++) {
+    bool active = settings.enable && channel_settings[i].enable;
+    size_t before = records.size();
+    units[i].step(samples[i], raw_time, active, settings, channel_settings[i], records);
+    for (size_t r = before; r < records.size(); r++) {
+      local.push_back(interpolate(records[r]));
+      units[i].counts[kSent]++;
+    }
+  }
+}
+
+void Model::cascade_beat(uint64_t data, bool floor_valid, uint64_t floor, int64_t band) {
+  if (!cascade_active()) return;
+  Single single;
+  if (!cascade.beat(data, single, global)) return;
+  if (floor_valid) {
+    int64_t margin = time_diff(single.time, floor);
+    if (margin < -band) {
+      global[kDropLate]++;
+      return;
+    }
+    single.optional = margin < band;
+  }
+  upstream.push_back(single);
+}
+
+void Model::update_cascade(bool was_active) {
+  if (was_active && !cascade_active()) cascade.reset();
+}
+
+std::vector<Single> Model::expected() const {
+  std::vector<Single> sorted = local;
+  std::stable_sort(sorted.begin(), sorted.end(), [](const Single& a, const Single& b) {
+    int64_t difference = time_diff(a.time, b.time);
+    return difference != 0 ? difference < 0 : a.local < b.local;
+  });
+
+  // upstream singles are already in order, and go first on equal time and index
+  std::vector<Single> merged;
+  merged.reserve(sorted.size() + upstream.size());
+  size_t i = 0;
+  size_t j = 0;
+  while (i < sorted.size() || j < upstream.size()) {
+    bool take_local = j == upstream.size();
+    if (i < sorted.size() && j < upstream.size()) {
+      int64_t difference = time_diff(sorted[i].time, upstream[j].time);
+      take_local = difference < 0 || (difference == 0 && sorted[i].local < upstream[j].local);
+    }
+    merged.push_back(take_local ? sorted[i++] : upstream[j++]);
+  }
+  return merged;
+}
+
+}  // namespace dig

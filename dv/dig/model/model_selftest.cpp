@@ -1,0 +1,256 @@
+#include <cstdio>
+#include <vector>
+
+#include "dig_model.h"
+
+using namespace dig;
+
+namespace {
+
+int failures = 0;
+
+#define EXPECT_EQ(actual, expected)                                                     \
+  do {                                                                                  \
+    long long actual_value = static_cast<long long>(actual);                            \
+    long long expected_value = static_cast<long long>(expected);                        \
+    if (actual_value != expected_value) {                                               \
+      ++failures;                                                                       \
+      std::printf("FAIL %s:%d %s = %lld, expected %lld\n", __FILE__, __LINE__, #actual, \
+                  actual_value, expected_value);                                        \
+    }                                                                                   \
+  } while (0)
+
+uint64_t single_beat(uint64_t time, unsigned local, unsigned energy, bool pileup = false) {
+  return Single{time, local, energy, pileup}.beat();
+}
+
+uint64_t heartbeat(uint64_t time) { return (uint64_t{1} << 62) | (time & kTimeMask); }
+
+// fraction and energy
+
+void test_fraction() {
+  EXPECT_EQ(cfd_fraction(0, 5), 0);
+  EXPECT_EQ(cfd_fraction(-1, 1), 128);
+  EXPECT_EQ(cfd_fraction(-1, 2), 85);
+  EXPECT_EQ(cfd_fraction(-255, 1), 255);
+  EXPECT_EQ(cfd_fraction(-3, 1), 192);
+  EXPECT_EQ(cfd_fraction(-100000, 1), 255);
+}
+
+void test_energy() {
+  EXPECT_EQ(scale_energy(-5, 0), 0);
+  EXPECT_EQ(scale_energy(4095, 0), 4095);
+  EXPECT_EQ(scale_energy(4096, 0), 4095);
+  EXPECT_EQ(scale_energy(8191, 1), 4095);
+  EXPECT_EQ(scale_energy(1000, 2), 250);
+  EXPECT_EQ(scale_energy(1003, 2), 250);
+}
+
+// cascade arrival rules
+
+void test_cascade() {
+  Cascade cascade;
+  std::array<uint64_t, kGlobalCounts> counts{};
+  Single single;
+  uint64_t base = 0x7FF0'0000'0000ull;
+
+  EXPECT_EQ(cascade.beat(single_beat(base, 3, 100), single, counts), false);
+  EXPECT_EQ(counts[kDropNoReference], 1);
+  EXPECT_EQ(cascade.beat(heartbeat(base), single, counts), false);
+  EXPECT_EQ(cascade.beat(single_beat(base + 10, 3, 100), single, counts), true);
+  EXPECT_EQ(single.time, base + 10);
+  EXPECT_EQ(cascade.beat(single_beat(base + 9, 3, 100), single, counts), false);
+  EXPECT_EQ(counts[kDropBackward], 1);
+  EXPECT_EQ(cascade.beat(heartbeat(base + 5), single, counts), false);
+  EXPECT_EQ(counts[kDropBackward], 2);
+  EXPECT_EQ(cascade.beat((uint64_t{2} << 62) | base, single, counts), false);
+  EXPECT_EQ(counts[kDropReserved], 1);
+
+  // a single across the 37-bit wrap takes the upper bits from the previous beat
+  uint64_t wrap = (base | kLowMask) - 4;
+  EXPECT_EQ(cascade.beat(heartbeat(wrap), single, counts), false);
+  EXPECT_EQ(cascade.beat(single_beat(wrap + 9, 1, 1), single, counts), true);
+  EXPECT_EQ(single.time, wrap + 9);
+  EXPECT_EQ(counts[kCascadeSingle], 4);
+  EXPECT_EQ(counts[kCascadeHeartbeat], 3);
+  EXPECT_EQ(counts[kCascadeReserved], 1);
+}
+
+// one enabled channel at a fixed baseline of 200, samples given as s = x - 200
+constexpr uint64_t kBase = 0x0000'1234'0000ull;
+
+Model channel_model() {
+  Model model(1);
+  model.settings.enable = true;
+  model.channel_settings[0].enable = true;
+  model.channel_settings[0].baseline = 200;
+  model.channel_settings[0].crystal = 77;
+  return model;
+}
+
+void feed(Model& model, const std::vector<int>& signal, size_t idle_after = 80) {
+  uint64_t index = 0;
+  for (int s : signal) {
+    model.cycle(kBase + 256 * index++, {static_cast<uint16_t>(200 + s)});
+  }
+  for (size_t i = 0; i < idle_after; i++) model.cycle(kBase + 256 * index++, {200});
+}
+
+std::vector<int> with_pulse(const std::vector<int>& pulse, size_t before = 20) {
+  std::vector<int> signal(before, 0);
+  signal.insert(signal.end(), pulse.begin(), pulse.end());
+  return signal;
+}
+
+const std::vector<int> kPulse = {100, 300, 500, 400, 300, 200, 100, 50};
+
+// c = 16 s[n-2] - 8 s[n] is -2400 at sample 22 and 1600 at 23, so m = 23 and f = 153
+void test_single_pulse() {
+  Model model = channel_model();
+  feed(model, with_pulse(kPulse));
+  EXPECT_EQ(model.local.size(), 1);
+  if (model.local.empty()) return;
+  const Record& record = model.records[0];
+  EXPECT_EQ(record.cfd_before, -2400);
+  EXPECT_EQ(record.cfd_after, 1600);
+  EXPECT_EQ(record.energy_sum, 1950);
+  EXPECT_EQ(record.sample_time, kBase + 256 * 22);
+  const Single& single = model.local[0];
+  EXPECT_EQ(single.time, kBase + 256 * 22 + 153);
+  EXPECT_EQ(single.energy, 121);
+  EXPECT_EQ(single.local, 77);
+  EXPECT_EQ(single.pileup, false);
+  EXPECT_EQ(model.units[0].counts[kTriggers], 1);
+  EXPECT_EQ(model.units[0].counts[kSent], 1);
+  EXPECT_EQ(model.units[0].counts[kFlagged], 0);
+}
+
+// offset and table: T(22) + 1000 + FINE[153]
+void test_offset_and_table() {
+  Model model = channel_model();
+  model.settings.time_offset = -1000;
+  model.fine[153] = -300;
+  feed(model, with_pulse(kPulse));
+  EXPECT_EQ(model.local.size(), 1);
+  if (!model.local.empty()) EXPECT_EQ(model.local[0].time, kBase + 256 * 22 - 1000 - 300);
+}
+
+// s = 2 s[n-2] gives c = 0 at samples 22 to 24, so the crossing waits for c > 0 at 25
+void test_cfd_zero() {
+  Model model = channel_model();
+  feed(model, with_pulse({100, 150, 200, 300, 400, 350, 300, 200, 100}));
+  EXPECT_EQ(model.records.size(), 1);
+  if (model.records.empty()) return;
+  EXPECT_EQ(model.records[0].cfd_before, 0);
+  EXPECT_EQ(model.records[0].cfd_after, 16 * 300 - 8 * 350);
+  EXPECT_EQ(model.local[0].time, kBase + 256 * 24);
+}
+
+// a gate that ends at the trigger holds no rise of c
+void test_no_crossing() {
+  Model model = channel_model();
+  model.settings.gate = 3;
+  model.settings.pre = 2;
+  feed(model, with_pulse(kPulse));
+  EXPECT_EQ(model.local.size(), 0);
+  EXPECT_EQ(model.units[0].counts[kTriggers], 1);
+  EXPECT_EQ(model.units[0].counts[kNoCrossing], 1);
+}
+
+// a sample four before the trigger at 60 lies above the re-arm level of 48
+void test_tail() {
+  Model model = channel_model();
+  std::vector<int> signal(20, 0);
+  for (int i = 0; i < 6; i++) signal.push_back(60);
+  signal.insert(signal.end(), kPulse.begin(), kPulse.end());
+  feed(model, signal);
+  EXPECT_EQ(model.local.size(), 1);
+  if (!model.local.empty()) EXPECT_EQ(model.local[0].pileup, true);
+  EXPECT_EQ(model.units[0].counts[kFlagged], 1);
+}
+
+// second edge 5 samples after the trigger, inside the gate
+void test_pileup_in_gate() {
+  Model model = channel_model();
+  std::vector<int> signal = with_pulse({100, 300, 500, 400, 300, 600, 900, 700, 500, 300, 100});
+  feed(model, signal);
+  EXPECT_EQ(model.local.size(), 1);
+  if (!model.local.empty()) EXPECT_EQ(model.local[0].pileup, true);
+  EXPECT_EQ(model.units[0].counts[kPileupLoss], 1);
+  EXPECT_EQ(model.units[0].counts[kTriggers], 1);
+}
+
+// second pulse at t + 35, after the gate end g = t + 29 and before t + 64, while the first
+// pulse's tail still holds the trigger disarmed
+void test_pileup_after_gate() {
+  Model model = channel_model();
+  std::vector<int> signal = with_pulse(kPulse);
+  signal.resize(20 + 35, 55);
+  signal.insert(signal.end(), kPulse.begin(), kPulse.end());
+  feed(model, signal);
+  EXPECT_EQ(model.local.size(), 2);
+  EXPECT_EQ(model.units[0].counts[kTriggers], 2);
+  EXPECT_EQ(model.units[0].counts[kFlagged], 2);
+  EXPECT_EQ(model.units[0].counts[kPileupLoss], 0);
+  if (model.local.size() == 2) {
+    EXPECT_EQ(model.local[0].pileup, true);
+    EXPECT_EQ(model.local[1].pileup, true);
+    EXPECT_EQ(model.records[1].sample_time, kBase + 256 * (20 + 35 + 2));
+  }
+}
+
+// the same pair in reject mode leaves nothing but the counts
+void test_reject() {
+  Model model = channel_model();
+  model.settings.pileup_reject = true;
+  std::vector<int> signal = with_pulse(kPulse);
+  signal.resize(20 + 35, 55);
+  signal.insert(signal.end(), kPulse.begin(), kPulse.end());
+  feed(model, signal);
+  EXPECT_EQ(model.local.size(), 0);
+  EXPECT_EQ(model.units[0].counts[kFlagged], 2);
+  EXPECT_EQ(model.units[0].counts[kSent], 0);
+}
+
+void test_saturation() {
+  Model model = channel_model();
+  feed(model, with_pulse({1000, 3000, 3895, 3000, 2000, 1000, 300}));
+  EXPECT_EQ(model.units[0].counts[kSaturated], 1);
+  EXPECT_EQ(model.local.size(), 1);
+}
+
+// k = 2 from a start of 200 toward a constant 204: B = 200, 201, 202, 202, 203
+void test_tracked_baseline() {
+  Model model = channel_model();
+  model.cycle(kBase, {200});
+  model.settings.baseline_shift = 2;
+  const unsigned expected[] = {200, 201, 202, 202, 203};
+  for (unsigned i = 0; i < 5; i++) {
+    model.cycle(kBase + 256 * (i + 1), {204});
+    EXPECT_EQ(model.units[0].baseline(), expected[i]);
+  }
+}
+
+}  // namespace
+
+int main() {
+  test_fraction();
+  test_energy();
+  test_cascade();
+  test_single_pulse();
+  test_offset_and_table();
+  test_cfd_zero();
+  test_no_crossing();
+  test_tail();
+  test_pileup_in_gate();
+  test_pileup_after_gate();
+  test_reject();
+  test_saturation();
+  test_tracked_baseline();
+  if (failures) {
+    std::printf("model self-test: %d failures\n", failures);
+    return 1;
+  }
+  std::printf("model self-test: pass\n");
+  return 0;
+}

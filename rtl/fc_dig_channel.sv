@@ -1,6 +1,3 @@
-// verilator lint_off UNUSEDSIGNAL
-// verilator lint_off UNUSEDPARAM
-// the body is empty until the unit is written, so its inputs are not read yet
 module fc_dig_channel
   import fc_pkg::*;
   import fc_dig_pkg::*;
@@ -30,12 +27,470 @@ module fc_dig_channel
 
   `include "fc_assert.svh"
 
-  assign baseline_o = '0;
-  assign record_valid_o = 1'b0;
-  assign record_o = '0;
-  assign wmark_o = '0;
-  assign count_o = '0;
+  localparam int unsigned SignalDepth = MaxCfdDelay + 1;
+  localparam int unsigned MaxPre = 2 ** PreW - 1;
+  localparam int unsigned SatDepth = MaxPre + 1;
+  localparam int unsigned LookbackDepth = CfdLookback + 1;
+  localparam int unsigned LevelW = SignalW + 1;
+  localparam int unsigned DiffW = BaselineAccW + 1;
+  localparam int unsigned PulseAgeW = InspectW;
+  localparam int unsigned BackW = 3;
+  localparam int unsigned WmarkBack = 4;
+  localparam int unsigned CountW = 2;
+
+  typedef logic signed [LevelW-1:0] level_t;
+
+  // input sample
+  sample_t                             sample_q;
+  time_t                               sample_time_q;
+  time_t                               stage_time_q;
+
+  // baseline
+  logic                                track;
+  logic         [    BaselineAccW-1:0] accum_q;
+  logic         [    BaselineAccW-1:0] accum_d;
+  logic         [    BaselineAccW-1:0] accum_step;
+  logic signed  [           DiffW-1:0] accum_diff;
+  sample_t                             track_base_q;
+  sample_t                             track_base_d;
+  sample_t                             track_step_base;
+  sample_t                             base;
+  sample_t                             base_q;
+  logic                                base_update;
+
+  // signal and comparisons
+  signal_t                             signal;
+  signal_t      [     SignalDepth-1:0] signal_q;
+  level_t                              rearm_level;
+  logic signed  [         PileupW-1:0] pileup_diff;
+  logic                                above;
+  logic                                above_q;
+  logic                                fire;
+  logic                                edge_seen;
+  logic                                on_tail;
+  logic                                armed_q;
+  logic                                active;
+  logic         [        SatDepth-1:0] full_scale_q;
+
+  // pulse state
+  chan_state_e                         state_q;
+  chan_state_e                         state_d;
+  logic         [       PulseAgeW-1:0] age_q;
+  logic         [       PulseAgeW-1:0] age;
+  logic         [       PulseAgeW-1:0] gate_end;
+  logic                                in_pulse;
+  logic                                expire;
+  logic                                ongoing;
+  logic                                in_gate;
+  logic                                second_start;
+  logic                                first_start;
+  logic                                start;
+  logic                                finish;
+  logic                                loss;
+  logic                                flag_q;
+  logic                                reject_q;
+  logic         [    EnergyShiftW-1:0] shift_q;
+
+  // events toward the record stage
+  logic                                start_q;
+  logic                                finish_q;
+  logic                                gate_q;
+  logic                                abandon_q;
+  logic                                finish_flag_q;
+  logic                                finish_reject_q;
+  logic         [    EnergyShiftW-1:0] finish_shift_q;
+
+  // timing signal
+  cfd_t                                cfd;
+  cfd_t         [   LookbackDepth-1:0] cfd_q;
+  logic                                rise;
+  logic         [     CfdLookback-1:0] rise_q;
+  logic         [   LookbackDepth-1:0] rise_window;
+  cfd_t         [   LookbackDepth-1:0] window_before;
+  cfd_t         [   LookbackDepth-1:0] window_after;
+  time_t        [       WmarkBack-1:0] back_time;
+
+  // record being built
+  logic                                search_q;
+  logic                                found_q;
+  cfd_t                                before_q;
+  cfd_t                                after_q;
+  time_t                               found_time_q;
+  energy_sum_t                         energy_q;
+  energy_sum_t                         pre_sum;
+  logic                                saturated_q;
+  logic                                pre_saturated;
+  logic                                hit;
+  logic         [           BackW-1:0] hit_back;
+  logic         [           BackW-1:0] hit_slot;
+  energy_sum_t  [        SatDepth-1:0] pre_term;
+  energy_sum_t  [      SatDepth/2-1:0] pre_pair;
+  energy_sum_t  [      SatDepth/4-1:0] pre_quad;
+  chan_record_t                        record;
+  logic                                keep;
+  logic                                push;
+  logic                                pop;
+
+  // queue and watermark
+  chan_record_t [RecordQueueDepth-1:0] entry_q;
+  logic         [          CountW-1:0] count_q;
+  wmark_t                              wmark_q;
+  time_t                               wmark_d;
+  time_t                               low_entries;
+  time_t                               low_pending;
+  chan_count_t                         events_q;
+
+  assign active = enable_i && chan_cfg_i.enable;
+
+  // baseline in use for this sample
+  assign track = (pulse_cfg_i.baseline_shift != '0) && chan_cfg_i.enable;
+  assign base = track ? track_base_q : chan_cfg_i.baseline;
+  assign signal = $signed({1'b0, sample_q}) - $signed({1'b0, base});
+
+  // trigger, re-arm and pile-up edge
+  assign rearm_level = $signed(
+      {2'b00, chan_cfg_i.threshold}
+  ) - $signed(
+      {2'b00, pulse_cfg_i.hysteresis}
+  );
+  assign fire = active && armed_q && (signal >= $signed({1'b0, chan_cfg_i.threshold}));
+  assign pileup_diff = (pulse_cfg_i.pileup_delay == PileupDelayW'(2)) ? signal - signal_q[1] :
+      signal - signal_q[0];
+  assign above = pileup_diff >= $signed({2'b00, pulse_cfg_i.pileup_threshold});
+  assign edge_seen = active && above && !above_q;
+  assign on_tail = level_t'(signal_q[TailLookback-1]) >= rearm_level;
+
+  // pulse rules in order: expiry, start, gate edge, tail edge
+  assign gate_end = PulseAgeW'(pulse_cfg_i.gate) - PulseAgeW'(pulse_cfg_i.pre) - PulseAgeW'(1);
+  assign in_pulse = state_q != ChanIdle;
+  assign age = age_q + PulseAgeW'(1);
+  assign expire = in_pulse && (age == pulse_cfg_i.inspect);
+  assign ongoing = active && in_pulse && !expire;
+  assign in_gate = state_q == ChanGate;
+  assign first_start = active && !ongoing && (fire || (edge_seen && !armed_q));
+  assign second_start = ongoing && !in_gate && (fire || (edge_seen && (age > PulseAgeW'(PileupBlank))));
+  assign loss = ongoing && in_gate && edge_seen && (age > PulseAgeW'(PileupBlank));
+  assign start = first_start || second_start;
+  assign finish = active && in_pulse && (expire || second_start);
+
+  always_comb begin
+    state_d = state_q;
+    if (!active) begin
+      state_d = ChanIdle;
+    end else if (start) begin
+      state_d = (gate_end >= PulseAgeW'(1)) ? ChanGate : ChanTail;
+    end else if (expire) begin
+      state_d = ChanIdle;
+    end else if (in_pulse && (age >= gate_end)) begin
+      state_d = ChanTail;
+    end
+  end
+
+  // tracked baseline, rounded candidates ahead of the select
+  assign base_update = track && !ongoing && armed_q && (signal < $signed(
+      {1'b0, chan_cfg_i.threshold}
+  ));
+  assign accum_diff = $signed({1'b0, sample_q, BaselineFracW'(0)}) - $signed({1'b0, accum_q});
+  assign accum_step = BaselineAccW'(accum_q + BaselineAccW'(accum_diff >>>
+                                                            pulse_cfg_i.baseline_shift));
+  assign track_step_base = SampleW'((accum_step + BaselineAccW'(128)) >> BaselineFracW);
+
+  always_comb begin
+    accum_d = accum_q;
+    track_base_d = track_base_q;
+    if (!track) begin
+      accum_d = {chan_cfg_i.baseline, BaselineFracW'(0)};
+      track_base_d = chan_cfg_i.baseline;
+    end else if (base_update) begin
+      accum_d = accum_step;
+      track_base_d = track_step_base;
+    end
+  end
+
+  // front stage registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sample_q <= '0;
+      sample_time_q <= '0;
+      stage_time_q <= '0;
+      accum_q <= '0;
+      track_base_q <= '0;
+      base_q <= '0;
+      signal_q <= '0;
+      full_scale_q <= '0;
+      above_q <= 1'b0;
+      armed_q <= 1'b1;
+      state_q <= ChanIdle;
+      age_q <= '0;
+      flag_q <= 1'b0;
+      reject_q <= 1'b0;
+      shift_q <= '0;
+    end else begin
+      sample_q <= sample_i;
+      sample_time_q <= time_i;
+      stage_time_q <= sample_time_q;
+      accum_q <= accum_d;
+      track_base_q <= track_base_d;
+      base_q <= base;
+      signal_q <= {signal_q[SignalDepth-2:0], signal};
+      full_scale_q <= {full_scale_q[SatDepth-2:0], sample_q == FullScale};
+      above_q <= above;
+      if (!active) begin
+        armed_q <= 1'b1;
+      end else if (fire) begin
+        armed_q <= 1'b0;
+      end else if (level_t'(signal) < rearm_level) begin
+        armed_q <= 1'b1;
+      end
+      state_q <= state_d;
+      age_q   <= start ? '0 : age;
+      if (start) begin
+        flag_q   <= second_start || on_tail;
+        reject_q <= pulse_cfg_i.pileup_reject;
+        shift_q  <= pulse_cfg_i.energy_shift;
+      end else if (loss) begin
+        flag_q <= 1'b1;
+      end
+    end
+  end
+
+  // events toward the record stage
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_q <= 1'b0;
+      finish_q <= 1'b0;
+      gate_q <= 1'b0;
+      abandon_q <= 1'b0;
+      finish_flag_q <= 1'b0;
+      finish_reject_q <= 1'b0;
+      finish_shift_q <= '0;
+    end else begin
+      start_q <= start;
+      finish_q <= finish;
+      gate_q <= ongoing && in_gate;
+      abandon_q <= in_pulse && !active;
+      finish_flag_q <= flag_q || second_start;
+      finish_reject_q <= reject_q;
+      finish_shift_q <= shift_q;
+    end
+  end
+
+  // constant-fraction signal of the sample in the record stage
+  assign cfd = (CfdW'(signal_q[pulse_cfg_i.cfd_delay]) <<< 4) - CfdW'($signed(
+      {1'b0, pulse_cfg_i.cfd_fraction}
+  )) * CfdW'(signal_q[0]);
+  assign rise = (cfd_q[0] <= 0) && (cfd > 0);
+
+  // candidate crossings of a new pulse, oldest first
+  always_comb begin
+    for (int back = 0; back < int'(CfdLookback); back++) begin
+      rise_window[back]   = rise_q[CfdLookback-1-back];
+      window_before[back] = cfd_q[CfdLookback-back];
+      window_after[back]  = cfd_q[CfdLookback-1-back];
+    end
+    rise_window[CfdLookback]   = rise;
+    window_before[CfdLookback] = cfd_q[0];
+    window_after[CfdLookback]  = cfd;
+  end
+
+  // times of the samples one to four before the record stage sample
+  always_comb begin
+    for (int back = 0; back < int'(WmarkBack); back++) begin
+      back_time[back] = stage_time_q - ((time_t'(back) + time_t'(1)) << CycleShift);
+    end
+  end
+
+  // gate sum of a new pulse, the samples before the trigger masked by pre
+  always_comb begin
+    for (int back = 0; back < int'(SatDepth); back++) begin
+      pre_term[back] = (back <= int'(pulse_cfg_i.pre)) ? EnergySumW'(signal_q[back]) : '0;
+    end
+    for (int index = 0; index < int'(SatDepth / 2); index++) begin
+      pre_pair[index] = pre_term[2*index] + pre_term[2*index+1];
+    end
+    for (int index = 0; index < int'(SatDepth / 4); index++) begin
+      pre_quad[index] = pre_pair[2*index] + pre_pair[2*index+1];
+    end
+    pre_sum = pre_quad[0] + pre_quad[1];
+    pre_saturated = 1'b0;
+    for (int back = 0; back < int'(SatDepth); back++) begin
+      if (back <= int'(pulse_cfg_i.pre)) begin
+        pre_saturated = pre_saturated || full_scale_q[back];
+      end
+    end
+  end
+
+  // first crossing of a new pulse or of the one in its gate
+  always_comb begin
+    hit = 1'b0;
+    hit_slot = '0;
+    if (start_q) begin
+      for (int slot = int'(CfdLookback); slot >= 0; slot--) begin
+        if (rise_window[slot]) begin
+          hit = 1'b1;
+          hit_slot = BackW'(slot);
+        end
+      end
+    end else begin
+      hit = search_q && gate_q && rise;
+    end
+  end
+
+  // record of a finished pulse
+  always_comb begin
+    record.channel = ChannelW'(Index);
+    record.sample_time = found_time_q;
+    record.cfd_before = before_q;
+    record.cfd_after = after_q;
+    record.energy_sum = energy_q;
+    record.energy_shift = finish_shift_q;
+    record.pileup = finish_flag_q;
+  end
+
+  assign hit_back = BackW'(CfdLookback) - hit_slot;
+  assign keep = finish_q && found_q && !(finish_flag_q && finish_reject_q);
+  assign push = keep && (count_q != CountW'(RecordQueueDepth));
+  assign pop = record_valid_o && record_ready_i;
+
+  // record stage
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfd_q <= '0;
+      rise_q <= '0;
+      search_q <= 1'b0;
+      found_q <= 1'b0;
+      before_q <= '0;
+      after_q <= '0;
+      found_time_q <= '0;
+      energy_q <= '0;
+      saturated_q <= 1'b0;
+    end else begin
+      cfd_q  <= {cfd_q[LookbackDepth-2:0], cfd};
+      rise_q <= {rise_q[CfdLookback-2:0], rise};
+      if (abandon_q) begin
+        search_q <= 1'b0;
+        found_q  <= 1'b0;
+      end else if (start_q) begin
+        search_q <= !hit;
+        found_q <= hit;
+        energy_q <= pre_sum;
+        saturated_q <= pre_saturated;
+      end else if (gate_q) begin
+        energy_q <= energy_q + EnergySumW'(signal_q[0]);
+        saturated_q <= saturated_q || full_scale_q[0];
+        if (hit) begin
+          search_q <= 1'b0;
+          found_q  <= 1'b1;
+        end
+      end else if (finish_q) begin
+        search_q <= 1'b0;
+        found_q  <= 1'b0;
+      end
+      if (hit && !abandon_q) begin
+        if (start_q) begin
+          before_q <= window_before[hit_slot];
+          after_q <= window_after[hit_slot];
+          found_time_q <= back_time[hit_back];
+        end else begin
+          before_q <= cfd_q[0];
+          after_q <= cfd;
+          found_time_q <= back_time[0];
+        end
+      end
+    end
+  end
+
+  // two-entry record queue
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+    end else if (push && !pop) begin
+      count_q <= count_q + CountW'(1);
+    end else if (pop && !push) begin
+      count_q <= count_q - CountW'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pop) begin
+      entry_q[0] <= (push && (count_q == CountW'(1))) ? record : entry_q[1];
+    end
+    if (push && !pop) begin
+      entry_q[count_q[0]] <= record;
+    end
+  end
+
+  assign record_valid_o = count_q != '0;
+  assign record_o = entry_q[0];
+
+  // watermark over the queue, the pending crossing and the next triggers
+  always_comb begin
+    low_entries = back_time[WmarkBack-1];
+    if (count_q != '0 && time_before(entry_q[0].sample_time, low_entries)) begin
+      low_entries = entry_q[0].sample_time;
+    end
+    if (count_q == CountW'(2) && time_before(entry_q[1].sample_time, low_entries)) begin
+      low_entries = entry_q[1].sample_time;
+    end
+    low_pending = low_entries;
+    if (found_q && time_before(found_time_q, low_pending)) begin
+      low_pending = found_time_q;
+    end
+    wmark_d = low_pending;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wmark_q <= '0;
+    end else begin
+      wmark_q.valid <= 1'b1;
+      wmark_q.value <= wmark_d;
+    end
+  end
+
+  assign wmark_o = wmark_q;
+
+  // counter events
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      events_q <= '0;
+    end else begin
+      events_q.trigger <= start;
+      events_q.sent <= pop;
+      events_q.flagged <= finish_q && found_q && finish_flag_q;
+      events_q.pileup_loss <= loss;
+      events_q.queue_loss <= keep && !push;
+      events_q.no_crossing <= finish_q && !found_q;
+      events_q.saturated <= finish_q && saturated_q;
+    end
+  end
+
+  assign count_o = events_q;
+  assign baseline_o = base_q;
+
+  `FC_ASSERT_HANDSHAKE(record, record_valid_o, record_ready_i, record_o)
+  `FC_ASSERT(queue_count_range, count_q <= CountW'(RecordQueueDepth))
+  `FC_ASSERT(queue_no_overflow, push |-> count_q < CountW'(RecordQueueDepth))
+  `FC_ASSERT(queue_head_bound, wmark_o.valid && count_q != '0 |-> !time_before(
+                               entry_q[0].sample_time, wmark_o.value))
+  `FC_ASSERT(queue_tail_bound, wmark_o.valid && count_q == CountW'(2) |-> !time_before(
+                               entry_q[1].sample_time, wmark_o.value))
+  `FC_ASSERT(record_found, push |-> found_q)
+  `FC_ASSERT(search_exclusive, !(search_q && found_q))
+  `FC_ASSERT(pulse_idle_inactive, !active |=> state_q == ChanIdle)
+  `FC_ASSERT(events_exclusive, !(finish_q && gate_q))
+
+  `FC_COVER(cov_state_idle, state_q == ChanIdle)
+  `FC_COVER(cov_state_gate, state_q == ChanGate)
+  `FC_COVER(cov_state_tail, state_q == ChanTail)
+  `FC_COVER(cov_edge_blanked, ongoing && edge_seen && age <= PulseAgeW'(PileupBlank))
+  `FC_COVER(cov_edge_in_gate, loss)
+  `FC_COVER(cov_edge_after_gate, second_start)
+  `FC_COVER(cov_edge_after_inspect, first_start && !armed_q && edge_seen)
+  `FC_COVER(cov_start_on_tail, first_start && on_tail)
+  `FC_COVER(cov_crossing_before_trigger, start_q && hit && hit_back > BackW'(1))
+  `FC_COVER(cov_no_crossing, finish_q && !found_q)
+  `FC_COVER(cov_queue_loss, keep && !push)
+  `FC_COVER(cov_reject, finish_q && found_q && finish_flag_q && finish_reject_q)
 
 endmodule
-// verilator lint_on UNUSEDPARAM
-// verilator lint_on UNUSEDSIGNAL

@@ -1,0 +1,49 @@
+#!/usr/bin/env bash
+set -euo pipefail
+root="$(cd "$(dirname "$0")/../../../.." && pwd)"
+out="$(realpath -m "${1:-$root/build/unit_dig_channel}")"
+here=dv/dig/unit/channel
+mkdir -p "$out"
+
+sources=(rtl/fc_pkg.sv rtl/fc_dig_pkg.sv rtl/fc_dig_channel.sv "$here/tb_channel.sv")
+(cd "$root" && verilator --cc --exe --build --assert -O2 -j "${JOBS:-$(nproc)}" \
+  --x-assign unique --x-initial unique \
+  -Wno-fatal -Wno-lint -Wno-style \
+  -Irtl --top-module tb_channel \
+  -CFLAGS "-O2 -std=c++17" \
+  --Mdir "$out/obj" -o tb_channel \
+  "${sources[@]}" "$here/tb_channel.cpp") >"$out/build.log" 2>&1 || {
+  echo "build failed, see $out/build.log"
+  exit 1
+}
+
+status=0
+run() {
+  if ! "$out/obj/tb_channel" +verilator+rand+reset+2 "$@"; then
+    status=1
+  fi
+}
+
+run --test=singles --seed=1 +verilator+seed+1
+run --test=singles --seed=2 +verilator+seed+2
+run --test=pairs --seed=3 +verilator+seed+3
+run --test=pairs_e2 --seed=4 +verilator+seed+4
+run --test=pairs_reject --seed=5 +verilator+seed+5
+run --test=zero --seed=6 +verilator+seed+6
+run --test=queue --seed=7 +verilator+seed+7
+run --test=tracked --seed=8 +verilator+seed+8
+run --test=saturate --seed=9 +verilator+seed+9
+run --test=tails --seed=10 +verilator+seed+10
+for seed in 11 12 13; do
+  run --test=enables --seed=$seed +verilator+seed+$seed
+done
+for seed in 21 22 23 24; do
+  run --test=mixed --seed=$seed +verilator+seed+$seed
+done
+
+if [ "$status" -ne 0 ]; then
+  echo "channel unit test FAILED"
+else
+  echo "channel unit test passed"
+fi
+exit "$status"

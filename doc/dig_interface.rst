@@ -466,7 +466,9 @@ Settings and when they apply
 
 ``CFD``, ``PULSE`` and ``TIME_OFFSET`` set how late a record can be and where every time lies, so
 writes to them are refused while ``ENABLE`` is set (the value of ``ENABLE`` in the access cycle). A
-write that clears ``ENABLE`` completes first, and the next access may then write them.
+write that clears ``ENABLE`` completes first, and the next access may then write them. The channels
+keep c of the last few samples, computed with the D and F that applied then, so software writes
+``CFD`` at least 8 cycles before it sets ``ENABLE``.
 
 A write to ``CONTROL``, ``HYSTERESIS``, ``PILEUP``, ``ENERGY`` or a channel register that completes in
 cycle w applies to every sample taken in cycle w and later. The settings that belong to a pulse

@@ -475,8 +475,9 @@ cycle w applies to every sample taken in cycle w and later. The settings that be
 (reject mode and ``ESHIFT``) are those that apply to its trigger sample. Every other setting applies
 sample by sample. A ``CRYSTAL`` or ``FINE`` write that completes in cycle w is seen by every record
 that reaches the crystal map or the table in cycle w + 1 or later. Software that needs a clean cut
-writes them while no pulse is in flight. A write to ``CASCADE_SKEW`` applies from cycle w + 1, and a
-write to ``HEARTBEAT`` from the next due cycle after cycle w.
+writes them while no pulse is in flight. A write to ``CONTROL`` or ``CASCADE_SKEW`` changes the
+cascade input and the link from cycle w + 1, so a cascade beat accepted in cycle w is handled under
+the old state. A write to ``HEARTBEAT`` applies from the next due cycle after cycle w.
 
 A channel's samples are processed whether or not the channel or the digitizer is enabled, so that its
 baseline, delay lines and re-arm state follow the signal. A channel makes pulses only while both

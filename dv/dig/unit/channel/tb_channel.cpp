@@ -691,6 +691,12 @@ int main(int argc, char** argv) {
   }
   Bench bench;
   const int status = bench.run(scenario, rng);
+#if VM_COVERAGE
+  if (const char* folder = std::getenv("FC_COVERAGE_DIR")) {
+    const std::string name = std::string(folder) + "/channel_" + test + "_" + std::to_string(seed) + ".dat";
+    Verilated::threadContextp()->coveragep()->write(name.c_str());
+  }
+#endif
   std::printf("%s %s seed %" PRIu64 "\n", status == 0 ? "PASS" : "FAIL", test.c_str(), seed);
   return status;
 }

@@ -98,9 +98,10 @@ Reset
 ~~~~~
 
 While ``rst_ni`` is low, and until the synchronized reset is released two clock edges after
-``rst_ni`` rises, ``link_tvalid_o``, ``casc_tready_o`` and ``apb_pready_o`` are low. An APB access
-that is in progress while the internal reset is still asserted waits with ``apb_pready_o`` low and
-completes once it is released, so an access can complete in the first cycle after release. Reset
+``rst_ni`` rises, ``link_tvalid_o``, ``casc_tready_o`` and ``apb_pready_o`` are low. An access can
+start with its setup phase in the first cycle after the release, and completes in the second. An
+access whose setup phase falls while the internal reset is still asserted waits with
+``apb_pready_o`` low and also completes in the second cycle after the release. Reset
 sets every register, the fine-time table and the crystal map to the reset values in the register
 map, clears every counter, record queue, buffer and FIFO, clears the armed time load, the cascade's
 time reference and the heartbeat schedule, and sets module time to zero. The digitizer leaves reset

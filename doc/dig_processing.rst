@@ -133,10 +133,12 @@ Channel watermark
 ~~~~~~~~~~~~~~~~~
 
 Beside its queue each channel offers a watermark, a lower bound on the time T(m - 1) of every record
-it can still offer. Let n be the newest sample whose rules have been applied. The watermark is the
-minimum of the times of the records in the queue, T(m - 1) of a pulse in progress whose crossing has
-been found, and T(n - 3), which bounds both a pulse whose crossing is still to come and a trigger at
-the next sample. It is always valid out of reset.
+it can still offer. It is the minimum of the times of the records in the queue, T(m - 1) of a pulse
+in progress whose crossing has been found, and a bound for crossings still to come. When the rules
+have been applied up to sample n, a crossing still to come lies at sample n - 2 or later, because a
+trigger at sample n + 1 looks back 3 samples, so T(n - 3) bounds it. The channel uses T(n - 5),
+which leaves two cycles for its own pipeline. The watermark is always valid out of reset. It is not
+seen at the ports, and a lower watermark would only delay singles.
 
 Interpolation
 -------------

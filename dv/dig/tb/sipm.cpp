@@ -3,7 +3,7 @@
 #include <algorithm>
 #include <cmath>
 
-namespace dig {
+namespace sipm {
 
 namespace {
 
@@ -126,7 +126,7 @@ double PulseShape::cfd_crossing_ns(int delay_samples, int fraction) const {
   return 0.5 * (low + high);
 }
 
-SipmModel::SipmModel(int channels, uint64_t seed, const SipmSettings& settings)
+Model::Model(int channels, uint64_t seed, const Settings& settings)
     : channels_(channels),
       settings_(settings),
       shape_(settings.rise_ns, settings.decay_ns),
@@ -144,11 +144,11 @@ SipmModel::SipmModel(int channels, uint64_t seed, const SipmSettings& settings)
   }
 }
 
-double SipmModel::exponential(double rate_hz) {
+double Model::exponential(double rate_hz) {
   return -std::log(1.0 - uniform_(rng_)) / rate_hz * 1e9;
 }
 
-void SipmModel::add_source(const Source& source) {
+void Model::add_source(const Source& source) {
   Running running;
   running.source = source;
   int group = static_cast<int>(source.channels.size());
@@ -159,11 +159,11 @@ void SipmModel::add_source(const Source& source) {
   sources_.push_back(running);
 }
 
-void SipmModel::add_pulse(int channel, double onset_ns, double energy_kev) {
+void Model::add_pulse(int channel, double onset_ns, double energy_kev) {
   start_pulse(channel, onset_ns, energy_kev, hits_++, false, false);
 }
 
-void SipmModel::emit_hit(const Running& running, double onset_ns) {
+void Model::emit_hit(const Running& running, double onset_ns) {
   const Source& source = running.source;
   uint64_t hit = hits_++;
   int group = static_cast<int>(source.channels.size());
@@ -197,11 +197,16 @@ void SipmModel::emit_hit(const Running& running, double onset_ns) {
   }
 }
 
-void SipmModel::start_pulse(int channel, double onset_ns, double energy_kev, uint64_t hit,
-                            bool scatter, bool shared) {
+// pulses placed ahead of time wait until their first sample, so the sum only sees live ones
+void Model::start_pulse(int channel, double onset_ns, double energy_kev, uint64_t hit, bool scatter,
+                        bool shared) {
   double amplitude = energy_kev * counts_per_kev();
   truth_.push_back(PulseTruth{channel, onset_ns, energy_kev, amplitude, hit, scatter, shared});
+  waiting_.push(Waiting{static_cast<int64_t>(std::ceil(onset_ns / kSampleNs)), channel, onset_ns, energy_kev});
+}
 
+void Model::shape_pulse(int channel, double onset_ns, double energy_kev) {
+  double amplitude = energy_kev * counts_per_kev();
   Active pulse;
   pulse.first_sample = static_cast<int64_t>(std::ceil(onset_ns / kSampleNs));
   double span_ns = shape_.peak_ns() + settings_.decay_ns * std::log(std::max(amplitude, 1.0) / kTailCounts);
@@ -255,7 +260,7 @@ void SipmModel::start_pulse(int channel, double onset_ns, double energy_kev, uin
   active_[channel].push_back(std::move(pulse));
 }
 
-void SipmModel::start_dark(int channel, double onset_ns) {
+void Model::start_dark(int channel, double onset_ns) {
   dark_counts_++;
   Active pulse;
   pulse.first_sample = static_cast<int64_t>(std::ceil(onset_ns / kSampleNs));
@@ -270,7 +275,7 @@ void SipmModel::start_dark(int channel, double onset_ns) {
   active_[channel].push_back(std::move(pulse));
 }
 
-void SipmModel::start_hits(double until_ns) {
+void Model::start_hits(double until_ns) {
   for (auto& running : sources_) {
     while (running.next_ns <= until_ns && running.next_ns < running.source.stop_ns) {
       emit_hit(running, running.next_ns);
@@ -286,11 +291,16 @@ void SipmModel::start_hits(double until_ns) {
   }
 }
 
-void SipmModel::fill(uint64_t cycle, uint16_t* samples, int channels) {
+void Model::fill(uint64_t cycle, uint16_t* samples, int channels) {
   double sample_ns = static_cast<double>(cycle) * kSampleNs;
   start_hits(sample_ns);
 
   int64_t index = static_cast<int64_t>(cycle);
+  while (!waiting_.empty() && waiting_.top().first_sample <= index) {
+    Waiting next = waiting_.top();
+    waiting_.pop();
+    shape_pulse(next.channel, next.onset_ns, next.energy_kev);
+  }
   for (int channel = 0; channel < channels && channel < channels_; channel++) {
     double value = baselines_[channel];
     if (!settings_.noise_free) {
@@ -317,4 +327,4 @@ void SipmModel::fill(uint64_t cycle, uint16_t* samples, int channels) {
   }
 }
 
-}  // namespace dig
+}  // namespace sipm

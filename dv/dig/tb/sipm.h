@@ -1,11 +1,13 @@
 #pragma once
 
 #include <cstdint>
+#include <functional>
 #include <limits>
+#include <queue>
 #include <random>
 #include <vector>
 
-namespace dig {
+namespace sipm {
 
 constexpr double kSampleNs = 4.0;
 constexpr double kLsbPerNs = 64.0;
@@ -42,7 +44,7 @@ class PulseShape {
   double peak_area_ = 1;
 };
 
-struct SipmSettings {
+struct Settings {
   bool noise_free = false;
   double rise_ns = kReferenceRiseNs;
   double decay_ns = kDecayNs;
@@ -81,9 +83,9 @@ struct PulseTruth {
   bool shared;
 };
 
-class SipmModel {
+class Model {
  public:
-  SipmModel(int channels, uint64_t seed, const SipmSettings& settings = SipmSettings());
+  Model(int channels, uint64_t seed, const Settings& settings = Settings());
 
   void add_source(const Source& source);
   void add_pulse(int channel, double onset_ns, double energy_kev);
@@ -92,7 +94,7 @@ class SipmModel {
 
   const std::vector<PulseTruth>& truth() const { return truth_; }
   const PulseShape& shape() const { return shape_; }
-  const SipmSettings& settings() const { return settings_; }
+  const Settings& settings() const { return settings_; }
   int baseline(int channel) const { return baselines_[channel]; }
   double counts_per_kev() const { return settings_.counts_at_511 / 511.0; }
   uint64_t dark_counts() const { return dark_counts_; }
@@ -102,6 +104,14 @@ class SipmModel {
   struct Active {
     int64_t first_sample;
     std::vector<float> values;
+  };
+
+  struct Waiting {
+    int64_t first_sample;
+    int channel;
+    double onset_ns;
+    double energy_kev;
+    bool operator>(const Waiting& other) const { return first_sample > other.first_sample; }
   };
 
   struct Running {
@@ -114,11 +124,12 @@ class SipmModel {
   void emit_hit(const Running& running, double onset_ns);
   void start_pulse(int channel, double onset_ns, double energy_kev, uint64_t hit, bool scatter,
                    bool shared);
+  void shape_pulse(int channel, double onset_ns, double energy_kev);
   void start_dark(int channel, double onset_ns);
   double exponential(double rate_hz);
 
   int channels_;
-  SipmSettings settings_;
+  Settings settings_;
   PulseShape shape_;
   std::mt19937_64 rng_;
   std::normal_distribution<double> normal_{0.0, 1.0};
@@ -129,10 +140,10 @@ class SipmModel {
   std::vector<double> next_dark_ns_;
   std::vector<Running> sources_;
   std::vector<PulseTruth> truth_;
-  std::vector<PulseTruth> pending_;
+  std::priority_queue<Waiting, std::vector<Waiting>, std::greater<Waiting>> waiting_;
   uint64_t hits_ = 0;
   uint64_t dark_counts_ = 0;
   uint64_t clipped_samples_ = 0;
 };
 
-}  // namespace dig
+}  // namespace sipm

@@ -1,0 +1,604 @@
+#include <algorithm>
+#include <array>
+#include <cinttypes>
+#include <cmath>
+#include <cstdarg>
+#include <cstdio>
+#include <map>
+#include <random>
+#include <set>
+#include <string>
+#include <tuple>
+#include <vector>
+
+#include "apb_driver.h"
+#include "beat.h"
+#include "fc_dig_regs.h"
+#include "harness.h"
+#include "sipm.h"
+#include "tests.h"
+
+namespace {
+
+constexpr uint64_t kLoadTime = uint64_t{1} << 40;
+constexpr double kLsbPs = 15.625;
+constexpr double kNsPerCycle = 4.0;
+
+// a 2 x 4 block of an 8 x 8 array
+const std::vector<int> kHotChannels{18, 19, 20, 21, 26, 27, 28, 29};
+
+std::string format(const char* pattern, ...) __attribute__((format(printf, 1, 2)));
+std::string format(const char* pattern, ...) {
+  char text[1024];
+  va_list args;
+  va_start(args, pattern);
+  std::vsnprintf(text, sizeof text, pattern, args);
+  va_end(args);
+  return text;
+}
+
+void figure(const std::string& text) { std::printf("figure: %s\n", text.c_str()); }
+
+class SipmSamples : public SampleSource {
+ public:
+  explicit SipmSamples(sipm::Model& model) : model_(model) {}
+  void fill(uint64_t cycle, std::vector<uint16_t>& samples) override {
+    model_.fill(cycle, samples.data(), static_cast<int>(samples.size()));
+  }
+
+ private:
+  sipm::Model& model_;
+};
+
+struct Setup {
+  unsigned cfd_delay = 2;
+  unsigned cfd_fraction = 8;
+  unsigned pileup_delay = 1;
+  unsigned gate = 32;
+  unsigned pre = 2;
+  unsigned inspect = 64;
+  unsigned threshold = 64;
+  unsigned hysteresis = 16;
+  unsigned pileup_threshold = 64;
+  unsigned energy_shift = 4;
+  // 0 keeps the fixed baseline
+  unsigned baseline_shift = 4;
+  int32_t time_offset = 0;
+  unsigned heartbeat = 12;
+  bool cascade = false;
+};
+
+struct Counts {
+  std::array<uint32_t, FC_DIG_NUM_COUNTERS> global{};
+  std::vector<std::array<uint32_t, FC_DIG_NUM_CHAN_COUNTERS>> channel;
+
+  uint64_t total(int counter) const {
+    uint64_t sum = 0;
+    for (const auto& counts : channel) sum += counts[counter];
+    return sum;
+  }
+};
+
+using SingleKey = std::tuple<uint64_t, unsigned, unsigned, bool>;
+
+SingleKey key_of(uint64_t time, uint64_t data) {
+  return SingleKey{time & beat::kTimeMask, beat::local_index(data), beat::energy(data), beat::pileup(data)};
+}
+
+class TargetBench {
+ public:
+  TargetBench(uint64_t seed, const sipm::Settings& settings)
+      : h(seed), apb(h), physics(kChannels, seed * 0x9E3779B97F4A7C15ull + 1, settings), samples_(physics) {
+    h.source = &samples_;
+    h.module_time = [this](uint64_t cycle) { return static_cast<int64_t>(time_of(cycle)); };
+    h.on_beat = [this](const LinkRecord& record) {
+      (record.heartbeat ? heartbeats : singles).push_back(record);
+      accepted_cycles.push_back(record.cycle);
+    };
+  }
+
+  void start(const Setup& chosen) {
+    setup = chosen;
+    h.reset();
+
+    apb.write(FC_DIG_CFD, setup.cfd_delay << FC_DIG_CFD_DELAY_SHIFT | setup.cfd_fraction << FC_DIG_CFD_FRACTION_SHIFT |
+                              setup.pileup_delay << FC_DIG_CFD_PILEUP_DELAY_SHIFT);
+    apb.write(FC_DIG_PULSE, setup.gate << FC_DIG_PULSE_GATE_SHIFT | setup.pre << FC_DIG_PULSE_PRE_SHIFT |
+                                setup.inspect << FC_DIG_PULSE_INSPECT_SHIFT);
+    apb.write(FC_DIG_HYSTERESIS, setup.hysteresis);
+    apb.write(FC_DIG_PILEUP, setup.pileup_threshold << FC_DIG_PILEUP_THRESHOLD_SHIFT);
+    apb.write(FC_DIG_ENERGY, setup.energy_shift << FC_DIG_ENERGY_SHIFT_SHIFT |
+                                 setup.baseline_shift << FC_DIG_ENERGY_BASELINE_SHIFT_SHIFT);
+    apb.write(FC_DIG_TIME_OFFSET, static_cast<uint32_t>(setup.time_offset));
+    apb.write(FC_DIG_HEARTBEAT, setup.heartbeat);
+    for (int channel = 0; channel < kChannels; channel++) {
+      apb.write(FC_DIG_THRESHOLD(channel), setup.threshold);
+      apb.write(FC_DIG_BASELINE(channel), static_cast<uint32_t>(physics.baseline(channel)));
+      apb.write(FC_DIG_CHANNEL(channel), FC_DIG_CHANNEL_ENABLE_MASK | static_cast<uint32_t>(channel) << 16);
+    }
+
+    // time load on a sync pulse, checked against the time register
+    apb.write(FC_DIG_TIME_LOAD_LO, static_cast<uint32_t>(kLoadTime));
+    apb.write(FC_DIG_TIME_LOAD_HI, static_cast<uint32_t>(kLoadTime >> 32));
+    apb.write(FC_DIG_TIME_ARM, FC_DIG_TIME_ARM_ARM);
+    sync_cycle_ = h.cycle;
+    h.pulse_sync();
+    h.step();
+    ApbResult now = apb.transfer(false, FC_DIG_TIME_NOW_LO, 0);
+    if (now.error || now.data != static_cast<uint32_t>(time_of(now.cycle))) {
+      fail(format("TIME_NOW_LO read 0x%08x in cycle %" PRIu64 ", loaded time gives 0x%08x", now.data, now.cycle,
+                  static_cast<uint32_t>(time_of(now.cycle))));
+    }
+
+    if (setup.cascade) {
+      h.cascade.start(static_cast<int64_t>(time_of(h.cycle)) + h.cascade.offset - h.cascade.latency);
+    }
+    apb.write(FC_DIG_CONTROL, FC_DIG_CONTROL_ENABLE_MASK | (setup.cascade ? FC_DIG_CONTROL_CASCADE_MASK : 0));
+  }
+
+  uint64_t time_of(uint64_t cycle) const {
+    return (kLoadTime + 256 * (cycle - sync_cycle_ - 1)) & beat::kTimeMask;
+  }
+
+  // module time of an instant of the SiPM model, whose sample of cycle j lies at 4 j ns
+  double time_at(double ns) const {
+    return static_cast<double>(kLoadTime) + 64.0 * ns - 256.0 * static_cast<double>(sync_cycle_ + 1);
+  }
+
+  double now_ns() const { return static_cast<double>(h.cycle) * kNsPerCycle; }
+
+  void run_until(double ns) {
+    while (now_ns() < ns) h.step();
+  }
+
+  Counts snapshot() {
+    apb.write(FC_DIG_SNAPSHOT, FC_DIG_SNAPSHOT_START);
+    int polls = 0;
+    while (apb.read(FC_DIG_SNAPSHOT) & FC_DIG_SNAPSHOT_BUSY) {
+      if (++polls > kChannels + 8) fail("snapshot still busy after " + std::to_string(polls) + " polls");
+    }
+    Counts counts;
+    for (int i = 0; i < FC_DIG_NUM_COUNTERS; i++) counts.global[i] = apb.read(FC_DIG_COUNT(i));
+    counts.channel.resize(kChannels);
+    for (int channel = 0; channel < kChannels; channel++) {
+      for (int j = 0; j < FC_DIG_NUM_CHAN_COUNTERS; j++) counts.channel[channel][j] = apb.read(FC_DIG_CHAN_COUNT(channel, j));
+    }
+    return counts;
+  }
+
+  // beats accepted in cycles from first up to, not including, last
+  size_t beats_between(uint64_t first, uint64_t last) const {
+    return static_cast<size_t>(std::lower_bound(accepted_cycles.begin(), accepted_cycles.end(), last) -
+                               std::lower_bound(accepted_cycles.begin(), accepted_cycles.end(), first));
+  }
+
+  Harness h;
+  ApbDriver apb;
+  sipm::Model physics;
+  Setup setup;
+  std::vector<LinkRecord> singles;
+  std::vector<LinkRecord> heartbeats;
+  std::vector<uint64_t> accepted_cycles;
+
+ private:
+  SipmSamples samples_;
+  uint64_t sync_cycle_ = 0;
+};
+
+double photopeak_or_scatter(std::mt19937_64& rng) {
+  std::uniform_real_distribution<double> uniform(0.0, 1.0);
+  sipm::Source spectrum;
+  if (uniform(rng) < spectrum.photopeak_fraction) return 511.0;
+  return spectrum.scatter_min_kev + uniform(rng) * (spectrum.compton_edge_kev - spectrum.scatter_min_kev);
+}
+
+std::string heartbeat_figures(const TargetBench& bench, const char* label) {
+  int64_t largest_step = 0;
+  for (size_t i = 1; i < bench.heartbeats.size(); i++) {
+    largest_step = std::max(largest_step, beat::diff48(bench.heartbeats[i].time, bench.heartbeats[i - 1].time));
+  }
+  return format("%s heartbeats %zu, largest spacing %.0f ns with the link ready in 90%% of the gap, %.0f ns in "
+                "all, largest time step %.1f ns",
+                label, bench.heartbeats.size(), bench.h.checker.max_spacing_ready * kNsPerCycle,
+                bench.h.checker.max_spacing * kNsPerCycle, largest_step / 64.0);
+}
+
+// no loss at the rated pulse rates with a busy cascade and a link ready in 90% of cycles
+std::string rate_test(const TestArgs& args, bool hot) {
+  if (kChannels != 64) fail("needs the 64-channel build");
+  constexpr double kRunNs = 100000;
+  constexpr double kUpstreamRate = 16.0e6;
+
+  TargetBench bench(args.seed, sipm::Settings());
+  Setup setup;
+  setup.cascade = true;
+  bench.start(setup);
+  bench.h.sink.set_random(0.9);
+
+  double start_ns = bench.now_ns() + 400;
+  double stop_ns = start_ns + kRunNs;
+  sipm::Source source;
+  source.start_ns = start_ns;
+  source.stop_ns = stop_ns;
+  if (hot) {
+    source.channels = kHotChannels;
+    source.pulse_rate_hz = 2.0e6;
+  } else {
+    for (int channel = 0; channel < kChannels; channel++) source.channels.push_back(channel);
+    source.pulse_rate_hz = 16.0e6 / kChannels;
+  }
+  bench.physics.add_source(source);
+
+  // upstream singles carry the crystals of another digitizer, above this one's
+  std::mt19937_64 rng(args.seed ^ 0xCA5CADEull);
+  std::exponential_distribution<double> gap(kUpstreamRate / 1e9 / 64.0);
+  std::multiset<SingleKey> upstream;
+  double upstream_time = static_cast<double>(bench.time_of(bench.h.cycle)) + static_cast<double>(bench.h.cascade.offset);
+  double upstream_end = upstream_time + 64.0 * kRunNs;
+  while ((upstream_time += gap(rng)) < upstream_end) {
+    CascadeSingle single{static_cast<int64_t>(upstream_time), 64 + static_cast<unsigned>(rng() % 960),
+                         static_cast<unsigned>(rng() % 4096), rng() % 32 == 0};
+    bench.h.cascade.add(single);
+    upstream.insert(SingleKey{static_cast<uint64_t>(single.time) & beat::kTimeMask, single.local, single.energy,
+                              single.pileup});
+  }
+
+  bench.run_until(stop_ns + 3000);
+  while (bench.h.cascade.pending()) bench.h.step();
+  bench.h.steps(1000);
+  Counts counts = bench.snapshot();
+
+  uint64_t local_singles = 0;
+  std::multiset<SingleKey> missing = upstream;
+  for (const LinkRecord& record : bench.singles) {
+    if (beat::local_index(record.data) < 64) {
+      local_singles++;
+      continue;
+    }
+    auto found = missing.find(key_of(record.time, record.data));
+    if (found != missing.end()) missing.erase(found);
+  }
+
+  uint64_t pulses = 0;
+  std::map<int, uint64_t> per_channel;
+  for (const auto& truth : bench.physics.truth()) {
+    if (truth.onset_ns < start_ns || truth.onset_ns >= stop_ns) continue;
+    pulses++;
+    per_channel[truth.channel]++;
+  }
+  double lowest_rate = 1e12;
+  double highest_rate = 0;
+  for (int channel : source.channels) {
+    double rate = per_channel[channel] / (kRunNs * 1e-3);
+    lowest_rate = std::min(lowest_rate, rate);
+    highest_rate = std::max(highest_rate, rate);
+  }
+
+  uint64_t queue_losses = counts.total(FC_DIG_CHAN_CNT_QUEUE_LOSS);
+  uint64_t drops = counts.global[FC_DIG_CNT_DROP_RESERVED] + counts.global[FC_DIG_CNT_DROP_NO_REFERENCE] +
+                   counts.global[FC_DIG_CNT_DROP_BACKWARD] + counts.global[FC_DIG_CNT_DROP_LATE];
+  uint64_t sent = counts.total(FC_DIG_CHAN_CNT_SENT);
+  uint64_t unmatched = local_singles > sent ? local_singles - sent : sent - local_singles;
+  uint64_t lost = queue_losses + drops + missing.size() + unmatched;
+  double ready = 100.0 * static_cast<double>(bench.h.sink.ready_cycles) / static_cast<double>(bench.h.sink.cycles);
+
+  std::string text = format(
+      "no-loss %s: %zu channels at %.2f to %.2f M pulses/s (%" PRIu64 " pulses), upstream %zu singles at %.1f M/s, "
+      "link ready %.1f%%: lost %" PRIu64 " (queue %" PRIu64 ", cascade drops %" PRIu64 ", upstream missing %zu, "
+      "local singles %" PRIu64 " against %" PRIu64 " counted sent), triggers %" PRIu64 ", pile-up losses %" PRIu64
+      ", flagged %" PRIu64 " (target: none lost): %s",
+      hot ? "hot" : "spread", source.channels.size(), lowest_rate, highest_rate, pulses, upstream.size(),
+      upstream.size() / (kRunNs * 1e-3), ready, lost, queue_losses, drops, missing.size(), local_singles, sent,
+      counts.total(FC_DIG_CHAN_CNT_TRIGGERS), counts.total(FC_DIG_CHAN_CNT_PILEUP_LOSS),
+      counts.total(FC_DIG_CHAN_CNT_FLAGGED), lost ? "miss" : "pass");
+  figure(text);
+  figure(heartbeat_figures(bench, hot ? "no-loss hot" : "no-loss spread"));
+  if (counts.global[FC_DIG_CNT_CASCADE_SINGLES] != upstream.size()) {
+    fail(format("cascade counted %u singles of %zu sent", counts.global[FC_DIG_CNT_CASCADE_SINGLES], upstream.size()));
+  }
+  if (lost) fail("singles lost at the rated rates");
+  return text;
+}
+
+// fine-time table by the distribution of fractions, then the time error of noise-free pulses
+std::string timing_test(const TestArgs& args) {
+  constexpr int kCalibrationRounds = 1600;
+  constexpr int kMeasureRounds = 160;
+  constexpr int kSpacing = 100;
+  constexpr double kLowKev = 100;
+  constexpr double kHighKev = 700;
+
+  sipm::Settings settings;
+  settings.noise_free = true;
+  TargetBench bench(args.seed, settings);
+  Setup setup;
+  setup.baseline_shift = 0;
+  setup.threshold = 40;
+  double crossing_ns = bench.physics.shape().cfd_crossing_ns(static_cast<int>(setup.cfd_delay),
+                                                              static_cast<int>(setup.cfd_fraction));
+  setup.time_offset = -static_cast<int32_t>(std::lround(64.0 * crossing_ns));
+  bench.start(setup);
+
+  std::mt19937_64 rng(args.seed ^ 0x7131ull);
+  std::uniform_real_distribution<double> uniform(0.0, 1.0);
+  auto place = [&](int rounds) {
+    double base = bench.now_ns() + 200;
+    for (int round = 0; round < rounds; round++) {
+      for (int channel = 0; channel < kChannels; channel++) {
+        double cycle = round * kSpacing + channel * static_cast<double>(kSpacing) / kChannels + uniform(rng);
+        double energy = kLowKev + (kHighKev - kLowKev) * uniform(rng);
+        bench.physics.add_pulse(channel, base + cycle * kNsPerCycle, energy);
+      }
+    }
+    return base + (rounds * kSpacing + 2 * kSpacing) * kNsPerCycle;
+  };
+
+  // calibration with the identity table
+  size_t calibration_pulses = bench.physics.truth().size();
+  bench.run_until(place(kCalibrationRounds));
+  calibration_pulses = bench.physics.truth().size() - calibration_pulses;
+  std::array<uint64_t, 256> histogram{};
+  uint64_t collected = 0;
+  for (const LinkRecord& record : bench.singles) {
+    histogram[(record.time - static_cast<uint64_t>(static_cast<int64_t>(setup.time_offset))) & 0xFF]++;
+    collected++;
+  }
+  if (collected != calibration_pulses) {
+    fail(format("calibration gave %" PRIu64 " singles for %zu pulses", collected, calibration_pulses));
+  }
+
+  uint64_t below = 0;
+  for (unsigned fraction = 0; fraction < 256; fraction++) {
+    uint64_t entry = (256 * (2 * below + histogram[fraction]) + collected) / (2 * collected);
+    bench.apb.write(FC_DIG_FINE(fraction), static_cast<uint32_t>(entry) & FC_DIG_FINE_MASK);
+    below += histogram[fraction];
+  }
+
+  // measurement at random phase
+  size_t first_truth = bench.physics.truth().size();
+  size_t first_single = bench.singles.size();
+  bench.run_until(place(kMeasureRounds));
+
+  std::vector<std::vector<std::pair<double, double>>> expected(kChannels);
+  for (size_t i = first_truth; i < bench.physics.truth().size(); i++) {
+    const auto& truth = bench.physics.truth()[i];
+    double time = bench.time_at(truth.onset_ns + crossing_ns) + setup.time_offset;
+    expected[truth.channel].push_back({time, truth.energy_kev});
+  }
+  for (auto& list : expected) std::sort(list.begin(), list.end());
+
+  std::array<double, 10> sum{};
+  std::array<double, 10> count{};
+  double square = 0;
+  double total = 0;
+  size_t measured = 0;
+  for (size_t i = first_single; i < bench.singles.size(); i++) {
+    const LinkRecord& record = bench.singles[i];
+    unsigned channel = beat::local_index(record.data);
+    if (channel >= static_cast<unsigned>(kChannels)) fail("single of an unknown crystal");
+    const auto& list = expected[channel];
+    double time = static_cast<double>(record.time);
+    auto next = std::lower_bound(list.begin(), list.end(), std::make_pair(time, 0.0));
+    auto best = next;
+    if (next == list.end() || (next != list.begin() && time - std::prev(next)->first < next->first - time)) best = std::prev(next);
+    double error = (time - best->first) * kLsbPs;
+    if (std::fabs(error) > 1000) fail(format("single on crystal %u lies %.0f ps from every pulse", channel, error));
+    int tenth = std::clamp(static_cast<int>((best->second - kLowKev) / ((kHighKev - kLowKev) / 10)), 0, 9);
+    sum[tenth] += error;
+    count[tenth]++;
+    square += error * error;
+    total += error;
+    measured++;
+  }
+  if (measured != bench.physics.truth().size() - first_truth) {
+    fail(format("measurement gave %zu singles for %zu pulses", measured, bench.physics.truth().size() - first_truth));
+  }
+
+  double rms = std::sqrt(square / measured);
+  double worst = 0;
+  std::string tenths;
+  for (int tenth = 0; tenth < 10; tenth++) {
+    double mean = sum[tenth] / count[tenth];
+    worst = std::max(worst, std::fabs(mean));
+    tenths += format("%s%.1f", tenth ? " " : "", mean);
+  }
+  bool pass = rms <= 20.0 && worst <= 8.0;
+  std::string text = format(
+      "timing: %" PRIu64 " calibration singles, %zu measured from %.0f to %.0f keV, error %.1f ps rms, mean %.1f ps, "
+      "mean per tenth [%s] ps, worst %.1f ps (target 20 ps rms, 8 ps mean): %s",
+      collected, measured, kLowKev, kHighKev, rms, total / measured, tenths.c_str(), worst, pass ? "pass" : "miss");
+  figure(text);
+  if (!pass) fail("time error target missed");
+  return text;
+}
+
+// pairs at the shortest separation the flagging target covers
+std::string pileup_test(const TestArgs& args, unsigned delay) {
+  constexpr int kRounds = 150;
+  constexpr int kSpacing = 150;
+  const double separation = sipm::kReferenceRiseNs + 8.0;
+
+  TargetBench bench(args.seed, sipm::Settings());
+  Setup setup;
+  setup.cfd_delay = delay;
+  double crossing_ns = bench.physics.shape().cfd_crossing_ns(static_cast<int>(delay), static_cast<int>(setup.cfd_fraction));
+  setup.time_offset = -static_cast<int32_t>(std::lround(64.0 * crossing_ns));
+  bench.start(setup);
+
+  std::mt19937_64 rng(args.seed ^ (0x9170ull + delay));
+  std::uniform_real_distribution<double> uniform(0.0, 1.0);
+  double base = bench.now_ns() + 400;
+  double smallest = 1e9;
+  std::vector<std::vector<double>> first_onsets(kChannels);
+  for (int round = 0; round < kRounds; round++) {
+    for (int channel = 0; channel < kChannels; channel++) {
+      double cycle = round * kSpacing + channel * static_cast<double>(kSpacing) / kChannels + uniform(rng);
+      double onset = base + cycle * kNsPerCycle;
+      double first = photopeak_or_scatter(rng);
+      double second = photopeak_or_scatter(rng);
+      smallest = std::min({smallest, first, second});
+      bench.physics.add_pulse(channel, onset, first);
+      bench.physics.add_pulse(channel, onset + separation, second);
+      first_onsets[channel].push_back(onset);
+    }
+  }
+  bench.run_until(base + (kRounds + 2) * kSpacing * kNsPerCycle);
+  Counts counts = bench.snapshot();
+
+  std::vector<std::vector<LinkRecord>> by_channel(kChannels);
+  for (const LinkRecord& record : bench.singles) {
+    unsigned channel = beat::local_index(record.data);
+    if (channel >= static_cast<unsigned>(kChannels)) fail("single of an unknown crystal");
+    by_channel[channel].push_back(record);
+  }
+
+  uint64_t pairs = 0;
+  uint64_t flagged = 0;
+  uint64_t clean = 0;
+  uint64_t silent = 0;
+  for (int channel = 0; channel < kChannels; channel++) {
+    const auto& records = by_channel[channel];
+    for (double onset : first_onsets[channel]) {
+      double expected = bench.time_at(onset + crossing_ns) + setup.time_offset;
+      uint64_t low = static_cast<uint64_t>(expected - 64 * 40);
+      uint64_t high = static_cast<uint64_t>(expected + 64 * 300);
+      bool any = false;
+      bool unflagged = false;
+      for (const LinkRecord& record : records) {
+        if (record.time < low || record.time > high) continue;
+        any = true;
+        unflagged |= !beat::pileup(record.data);
+      }
+      pairs++;
+      if (!any) {
+        silent++;
+      } else if (unflagged) {
+        clean++;
+      } else {
+        flagged++;
+      }
+    }
+  }
+
+  double share = 100.0 * static_cast<double>(flagged) / static_cast<double>(pairs);
+  bool pass = share >= 99.0;
+  std::string text = format(
+      "pile-up D=%u E=%u: %" PRIu64 " pairs %.0f ns apart, smallest pulse %.0f keV (%.1f x threshold), flagged %.2f%% "
+      "(%" PRIu64 " unflagged, %" PRIu64 " without a single), pile-up losses %" PRIu64 " (target 99%%): %s",
+      delay, setup.pileup_delay, pairs, separation, smallest,
+      smallest * bench.physics.counts_per_kev() / setup.threshold, share, clean, silent,
+      counts.total(FC_DIG_CHAN_CNT_PILEUP_LOSS), pass ? "pass" : "miss");
+  figure(text);
+  if (!pass) fail("pile-up flagging target missed");
+  return text;
+}
+
+// isolated pulses on a ready link, each single against the bound from its crossing sample
+std::string latency_test(const TestArgs& args) {
+  constexpr int kRounds = 200;
+  constexpr int kSpacing = 160;
+
+  TargetBench bench(args.seed, sipm::Settings());
+  Setup setup;
+  bench.start(setup);
+
+  std::mt19937_64 rng(args.seed ^ 0x1a7eull);
+  std::uniform_real_distribution<double> uniform(0.0, 1.0);
+  double base = bench.now_ns() + 400;
+  for (int round = 0; round < kRounds; round++) {
+    for (int channel = 0; channel < kChannels; channel++) {
+      double cycle = round * kSpacing + channel * static_cast<double>(kSpacing) / kChannels + uniform(rng);
+      bench.physics.add_pulse(channel, base + cycle * kNsPerCycle, photopeak_or_scatter(rng));
+    }
+  }
+  bench.run_until(base + (kRounds + 2) * kSpacing * kNsPerCycle);
+
+  // the identity table leaves T(m - 1) in the upper bits of time less the offset
+  const uint64_t bound = setup.inspect + 31;
+  uint64_t worst = 0;
+  uint64_t over_plain = 0;
+  int64_t worst_margin = 0;
+  for (const LinkRecord& record : bench.singles) {
+    uint64_t raw = (record.time - static_cast<uint64_t>(static_cast<int64_t>(setup.time_offset))) & beat::kTimeMask;
+    uint64_t before = ((raw & ~uint64_t{0xFF}) - bench.time_of(0)) & beat::kTimeMask;
+    uint64_t crossing = before / 256 + 1;
+    if (record.cycle < crossing) fail("single on the link before its crossing sample");
+    uint64_t latency = record.cycle - crossing;
+    uint64_t allowed = bound + bench.beats_between(crossing, record.cycle);
+    worst = std::max(worst, latency);
+    if (latency > bound) over_plain++;
+    worst_margin = std::max(worst_margin, static_cast<int64_t>(latency) - static_cast<int64_t>(allowed));
+  }
+  bool pass = worst_margin <= 0 && !bench.singles.empty();
+  std::string text = format(
+      "latency: %zu singles, largest %" PRIu64 " cycles (%.0f ns) from the crossing sample, bound I + 31 = %" PRIu64
+      " cycles with I = %u, %" PRIu64 " over it before one cycle per beat sent ahead, worst margin %" PRId64
+      " cycles: %s",
+      bench.singles.size(), worst, worst * kNsPerCycle, bound, setup.inspect, over_plain, worst_margin,
+      pass ? "pass" : "miss");
+  figure(text);
+  if (!pass) fail("latency bound missed");
+  return text;
+}
+
+// heartbeat cadence behind a link ready in 90% of cycles, random and in every window of 10
+std::string heartbeat_test(const TestArgs& args) {
+  constexpr double kRunNs = 100000;
+  std::string text;
+  bool pass = true;
+  for (int pattern = 0; pattern < 2; pattern++) {
+    TargetBench bench(args.seed + pattern, sipm::Settings());
+    Setup setup;
+    setup.cascade = true;
+    bench.start(setup);
+    if (pattern == 0) {
+      bench.h.sink.set_random(0.9);
+    } else {
+      bench.h.sink.set_bounded(10);
+    }
+
+    double start_ns = bench.now_ns() + 400;
+    sipm::Source source;
+    for (int channel = 0; channel < kChannels; channel++) source.channels.push_back(channel);
+    source.pulse_rate_hz = 1.0e6;
+    source.start_ns = start_ns;
+    source.stop_ns = start_ns + kRunNs;
+    bench.physics.add_source(source);
+
+    std::mt19937_64 rng(args.seed ^ 0x4b3a7ull);
+    std::exponential_distribution<double> gap(4.0e6 / 1e9 / 64.0);
+    double upstream_time = static_cast<double>(bench.time_of(bench.h.cycle)) + static_cast<double>(bench.h.cascade.offset);
+    double upstream_end = upstream_time + 64.0 * kRunNs;
+    while ((upstream_time += gap(rng)) < upstream_end) {
+      bench.h.cascade.add(CascadeSingle{static_cast<int64_t>(upstream_time), 64 + static_cast<unsigned>(rng() % 960),
+                                        static_cast<unsigned>(rng() % 4096), false});
+    }
+    bench.run_until(source.stop_ns + 2000);
+
+    double spacing = bench.h.checker.max_spacing_ready * kNsPerCycle;
+    pass &= spacing <= 64.0 && bench.heartbeats.size() > 1000;
+    std::string line = heartbeat_figures(bench, pattern == 0 ? "heartbeat random 90%:" : "heartbeat 9 of 10:");
+    figure(line + format(" (target 64 ns): %s", spacing <= 64.0 ? "pass" : "miss"));
+    text += (pattern ? "; " : "") + line;
+  }
+  if (!pass) fail("heartbeat spacing target missed");
+  return text;
+}
+
+const TestRegistration kRateHot("targets_rate_hot", [](const TestArgs& args) { return rate_test(args, true); });
+const TestRegistration kRateSpread("targets_rate_spread", [](const TestArgs& args) { return rate_test(args, false); });
+const TestRegistration kTiming("targets_timing", timing_test);
+const TestRegistration kLatency("targets_latency", latency_test);
+const TestRegistration kHeartbeat("targets_heartbeat", heartbeat_test);
+
+struct PileupRegistrations {
+  PileupRegistrations() {
+    for (unsigned delay = 1; delay <= 8; delay++) {
+      test_registry()["targets_pileup_d" + std::to_string(delay)] = [delay](const TestArgs& args) {
+        return pileup_test(args, delay);
+      };
+    }
+  }
+} const kPileup;
+
+}  // namespace

@@ -314,17 +314,25 @@ module fc_dig_csr
   word_t              read_data_q;
   word_t              written_q;
 
-  // the decode stage samples the bus in reset as well, so an access that waits at the release
-  // completes in the first cycle after it, with the reset values of the registers
-  always_ff @(posedge clk_i) begin
-    decode_valid_q <= apb_psel_i;
-    if (apb_psel_i) begin
-      reg_q <= decode_reg;
-      index_q <= decode_index;
-      write_q <= apb_pwrite_i;
-      refused_q <= decode_refused;
-      read_data_q <= decode_data;
-      written_q <= setup_written;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decode_valid_q <= 1'b0;
+      reg_q <= RegUnmapped;
+      index_q <= '0;
+      write_q <= 1'b0;
+      refused_q <= 1'b0;
+      read_data_q <= '0;
+      written_q <= '0;
+    end else begin
+      decode_valid_q <= apb_psel_i;
+      if (apb_psel_i) begin
+        reg_q <= decode_reg;
+        index_q <= decode_index;
+        write_q <= apb_pwrite_i;
+        refused_q <= decode_refused;
+        read_data_q <= decode_data;
+        written_q <= setup_written;
+      end
     end
   end
 
@@ -339,8 +347,8 @@ module fc_dig_csr
   assign commit_write = commit && write_q;
   assign commit_read = commit && !write_q;
 
-  assign apb_pready_o = rst_ni && decode_valid_q;
-  assign apb_pslverr_o = apb_pready_o && refused_q;
+  assign apb_pready_o = decode_valid_q;
+  assign apb_pslverr_o = decode_valid_q && refused_q;
 
   always_comb begin
     if (refused_q) begin

@@ -2,11 +2,12 @@
 
 #include <cstdint>
 
+#include "dig_model.h"
+
 namespace beat {
 
-constexpr uint64_t kTimeMask = (uint64_t{1} << 48) - 1;
-constexpr uint64_t kLowMask = (uint64_t{1} << 37) - 1;
-constexpr int64_t kLsbPerCycle = 256;
+using dig::kLowMask;
+using dig::kTimeMask;
 constexpr int64_t kLsbPerNs = 64;
 
 enum Kind { kSingle = 0, kHeartbeat = 1, kReserved2 = 2, kReserved3 = 3 };
@@ -27,10 +28,7 @@ inline uint64_t single(uint64_t time, unsigned local, unsigned energy, bool pile
 
 inline uint64_t heartbeat(uint64_t time) { return (uint64_t{1} << 62) | (time & kTimeMask); }
 
-// signed difference of two 48-bit times
-inline int64_t diff48(uint64_t a, uint64_t b) {
-  return static_cast<int64_t>((a - b) << 16) >> 16;
-}
+inline int64_t diff48(uint64_t a, uint64_t b) { return dig::time_diff(a, b); }
 
 // signed difference of a 37-bit low time and the low bits of a full time
 inline int64_t diff37(uint64_t low, uint64_t full) {

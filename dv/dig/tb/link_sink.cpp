@@ -28,14 +28,18 @@ void LinkChecker::cycle(uint64_t cycle, bool valid, bool ready, uint64_t data) {
   holding_ = valid && !ready;
   held_data_ = data;
 
-  if (seen_heartbeat_) {
+  // heartbeats are only owed while the schedule runs, and the count starts when it does
+  if (check_spacing) {
     cycles_since_++;
     if (!ready) not_ready_since_++;
+  } else {
+    cycles_since_ = 0;
+    not_ready_since_ = 0;
   }
   if (valid && ready) check_beat(cycle, data);
 
   // a heartbeat that is overdue without enough back-pressure to excuse it
-  if (check_spacing && seen_heartbeat_ && cycles_since_ > 16 &&
+  if (check_spacing && cycles_since_ > 16 &&
       cycles_since_ > heartbeat_interval + not_ready_since_ + 1) {
     char text[96];
     std::snprintf(text, sizeof text, "no heartbeat for %llu cycles with %llu not ready",
@@ -58,18 +62,20 @@ void LinkChecker::check_beat(uint64_t cycle, uint64_t data) {
       if (step < 0) violation(cycle, data, "heartbeat below the previous beat");
       if (step >= (int64_t{1} << 14)) violation(cycle, data, "heartbeat a forward jump of 2^14 LSB or more");
     }
-    if (seen_heartbeat_) {
+    if (seen_heartbeat_ && check_spacing) {
       if (cycles_since_ > max_spacing) max_spacing = cycles_since_;
+      int64_t heartbeat_step = beat::diff48(time, last_heartbeat_time_);
+      if (heartbeat_step > max_heartbeat_step) max_heartbeat_step = heartbeat_step;
       if (cycles_since_ > 16) late_heartbeats++;
       if (not_ready_since_ * 10 <= cycles_since_ && cycles_since_ > max_spacing_ready)
         max_spacing_ready = cycles_since_;
     }
     reference_ = true;
     seen_heartbeat_ = true;
-    heartbeat_cycle_ = cycle;
     cycles_since_ = 0;
     not_ready_since_ = 0;
     last_time_ = time;
+    last_heartbeat_time_ = time;
     heartbeats++;
     log.push_back(LinkRecord{cycle, data, true, time});
     return;

@@ -29,7 +29,9 @@ class LinkChecker {
   uint64_t beats = 0;
   uint64_t singles = 0;
   uint64_t heartbeats = 0;
+  // largest gap between heartbeats taken, in cycles and in the times they carry
   uint64_t max_spacing = 0;
+  int64_t max_heartbeat_step = 0;
   uint64_t max_spacing_ready = 0;
   uint64_t late_heartbeats = 0;
   std::vector<LinkRecord> log;
@@ -40,8 +42,8 @@ class LinkChecker {
 
   bool reference_ = false;
   uint64_t last_time_ = 0;
+  uint64_t last_heartbeat_time_ = 0;
   bool seen_heartbeat_ = false;
-  uint64_t heartbeat_cycle_ = 0;
   uint64_t cycles_since_ = 0;
   uint64_t not_ready_since_ = 0;
   bool holding_ = false;

@@ -1,0 +1,444 @@
+#include "bench.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <map>
+
+namespace {
+
+uint32_t sign_extend(uint32_t value, unsigned bits) {
+  uint32_t sign = 1u << (bits - 1);
+  return ((value & ((sign << 1) - 1)) ^ sign) - sign;
+}
+
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%016llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
+std::string describe_record(const LinkRecord& record) {
+  dig::Single single;
+  single.time = record.time;
+  single.local = beat::local_index(record.data);
+  single.energy = beat::energy(record.data);
+  single.pileup = beat::pileup(record.data);
+  return dig::describe(single) + " at cycle " + std::to_string(record.cycle);
+}
+
+}  // namespace
+
+Bench::Bench(uint64_t seed) : h(seed), apb(h), model(kChannels) {
+  h.source = &pulses;
+  h.on_samples = [this](uint64_t cycle, const std::vector<uint16_t>& samples, bool sync) {
+    while (!pending_.empty() && pending_.front().cycle < cycle) {
+      process(pending_.front());
+      pending_.erase(pending_.begin());
+    }
+    bool running = h.rst_n && h.cycles_since_release >= 2;
+    if (running) pending_.push_back(PendingCycle{cycle, samples, sync, {}});
+  };
+  h.on_cascade = [this](const CascadeRecord& record) {
+    if (!pending_.empty() && pending_.back().cycle == record.cycle)
+      pending_.back().cascade.push_back(record.data);
+  };
+  h.on_beat = [this](const LinkRecord& record) {
+    (record.heartbeat ? link_heartbeats : link_singles).push_back(record);
+  };
+  h.module_time = [this](uint64_t cycle) { return module_time(cycle); };
+}
+
+int64_t Bench::module_time(uint64_t) const { return static_cast<int64_t>(time_.counter); }
+
+void Bench::reset(unsigned cycles_low) {
+  old_singles.insert(old_singles.end(), link_singles.begin(), link_singles.end());
+  link_singles.clear();
+  link_heartbeats.clear();
+  pending_.clear();
+  events_.clear();
+  next_event_ = 0;
+  time_ = TimeBase();
+  expected_irq_ = 0;
+  model.reset();
+  h.checker.check_spacing = false;
+  h.reset(cycles_low);
+}
+
+void Bench::process(const PendingCycle& pending) {
+  const uint64_t raw = time_.counter;
+
+  // time load on sync, against the settings before this cycle's writes
+  bool load = false;
+  if (pending.sync && time_.armed) {
+    time_.armed = false;
+    if (time_.enable) {
+      expected_irq_ |= FC_DIG_IRQ_LOAD_REFUSED;
+    } else {
+      load = true;
+      expected_irq_ |= FC_DIG_IRQ_LOAD_APPLIED;
+    }
+  }
+  const uint64_t next = load ? time_.load : (raw + dig::kCycleLsb) & dig::kTimeMask;
+
+  // cascade beats of this cycle see the input as it was before this cycle's writes, with the
+  // late floor that module time gives once CASCADE_SKEW has passed since activation
+  uint64_t floor = (raw - model.settings.cascade_skew) & dig::kTimeMask;
+  bool floor_valid = model.cascade_active() && dig::time_diff(floor, cascade_start_) >= 0;
+  for (uint64_t data : pending.cascade) model.cascade_beat(data, floor_valid, floor, late_band);
+
+  bool was_active = model.cascade_active();
+  while (next_event_ < events_.size() && events_[next_event_].cycle <= pending.cycle)
+    apply(events_[next_event_++], raw);
+  model.update_cascade(was_active);
+  if (model.cascade_active() && !was_active) cascade_start_ = next;
+
+  model.cycle(raw, pending.samples);
+
+  // heartbeats are due while enabled and the merge floor is known
+  bool term_unknown = model.cascade_active() && !model.cascade.reference() && !floor_valid;
+  h.checker.check_spacing = model.settings.enable && !term_unknown;
+
+  time_.counter = next;
+}
+
+void Bench::apply(const Event& event, uint64_t raw) {
+  (void)raw;
+  dig::Settings& s = model.settings;
+  uint32_t v = event.value;
+  if (event.addr >= FC_DIG_CHANNEL_BASE(0) && event.addr < FC_DIG_CHANNEL_BASE(kChannels)) {
+    int channel = (event.addr - FC_DIG_CHANNEL_BASE(0)) / 16;
+    dig::ChannelSettings& c = model.channel_settings[channel];
+    switch ((event.addr - FC_DIG_CHANNEL_BASE(0)) % 16) {
+      case 0x0:
+        c.threshold = v & FC_DIG_THRESHOLD_MASK;
+        break;
+      case 0x4:
+        c.baseline = v & FC_DIG_BASELINE_MASK;
+        break;
+      case 0xC:
+        c.enable = v & FC_DIG_CHANNEL_ENABLE_MASK;
+        c.crystal = (v & FC_DIG_CHANNEL_CRYSTAL_MASK) >> FC_DIG_CHANNEL_CRYSTAL_SHIFT;
+        break;
+    }
+    return;
+  }
+  if (event.addr >= FC_DIG_FINE(0) && event.addr < FC_DIG_FINE(FC_DIG_FINE_ENTRIES)) {
+    model.fine[(event.addr - FC_DIG_FINE(0)) / 4] = static_cast<int32_t>(sign_extend(v, 10));
+    return;
+  }
+  switch (event.addr) {
+    case FC_DIG_CONTROL:
+      s.enable = v & FC_DIG_CONTROL_ENABLE_MASK;
+      s.cascade_enable = v & FC_DIG_CONTROL_CASCADE_MASK;
+      time_.enable = s.enable;
+      break;
+    case FC_DIG_TIME_LOAD_LO:
+      time_.load = (time_.load & ~uint64_t{0xFFFFFFFF}) | (v & FC_DIG_TIME_LOAD_LO_MASK);
+      break;
+    case FC_DIG_TIME_LOAD_HI:
+      time_.load = (time_.load & 0xFFFFFFFF) | (uint64_t{v & FC_DIG_TIME_LOAD_HI_MASK} << 32);
+      break;
+    case FC_DIG_TIME_ARM:
+      time_.armed = v & FC_DIG_TIME_ARM_ARM;
+      break;
+    case FC_DIG_IRQ_STATUS:
+      expected_irq_ &= ~v;
+      break;
+    case FC_DIG_TIME_OFFSET:
+      s.time_offset = static_cast<int32_t>(v);
+      break;
+    case FC_DIG_CASCADE_SKEW:
+      s.cascade_skew = v & FC_DIG_CASCADE_SKEW_MASK;
+      break;
+    case FC_DIG_HEARTBEAT:
+      s.heartbeat_interval = v & FC_DIG_HEARTBEAT_INTERVAL_MASK;
+      h.checker.heartbeat_interval = s.heartbeat_interval;
+      break;
+    case FC_DIG_CFD:
+      s.cfd_delay = (v & FC_DIG_CFD_DELAY_MASK) >> FC_DIG_CFD_DELAY_SHIFT;
+      s.cfd_fraction = (v & FC_DIG_CFD_FRACTION_MASK) >> FC_DIG_CFD_FRACTION_SHIFT;
+      s.pileup_delay = (v & FC_DIG_CFD_PILEUP_DELAY_MASK) >> FC_DIG_CFD_PILEUP_DELAY_SHIFT;
+      break;
+    case FC_DIG_PULSE:
+      s.gate = (v & FC_DIG_PULSE_GATE_MASK) >> FC_DIG_PULSE_GATE_SHIFT;
+      s.pre = (v & FC_DIG_PULSE_PRE_MASK) >> FC_DIG_PULSE_PRE_SHIFT;
+      s.inspect = (v & FC_DIG_PULSE_INSPECT_MASK) >> FC_DIG_PULSE_INSPECT_SHIFT;
+      break;
+    case FC_DIG_HYSTERESIS:
+      s.hysteresis = v & FC_DIG_HYSTERESIS_MASK;
+      break;
+    case FC_DIG_PILEUP:
+      s.pileup_threshold = v & FC_DIG_PILEUP_THRESHOLD_MASK;
+      s.pileup_reject = v & FC_DIG_PILEUP_REJECT_MASK;
+      break;
+    case FC_DIG_ENERGY:
+      s.energy_shift = (v & FC_DIG_ENERGY_SHIFT_MASK) >> FC_DIG_ENERGY_SHIFT_SHIFT;
+      s.baseline_shift = (v & FC_DIG_ENERGY_BASELINE_SHIFT_MASK) >> FC_DIG_ENERGY_BASELINE_SHIFT_SHIFT;
+      break;
+  }
+}
+
+ApbResult Bench::write(uint16_t addr, uint32_t value) {
+  ApbResult result = apb.transfer(true, addr, value);
+  if (result.error) {
+    char text[80];
+    std::snprintf(text, sizeof text, "pslverr on write of 0x%08x to 0x%04x", value, addr);
+    fail(text);
+  }
+  events_.push_back(Event{result.cycle, addr, value});
+  return result;
+}
+
+void Bench::write_refused(uint16_t addr, uint32_t value) { apb.write_refused(addr, value); }
+
+void Bench::write_settings(const dig::Settings& s) {
+  write(FC_DIG_TIME_OFFSET, static_cast<uint32_t>(s.time_offset));
+  write(FC_DIG_CASCADE_SKEW, s.cascade_skew);
+  write(FC_DIG_HEARTBEAT, s.heartbeat_interval);
+  write(FC_DIG_CFD, s.cfd_delay | s.cfd_fraction << 4 | s.pileup_delay << 8);
+  write(FC_DIG_PULSE, s.gate | s.pre << 8 | s.inspect << 16);
+  write(FC_DIG_HYSTERESIS, s.hysteresis);
+  write(FC_DIG_PILEUP, s.pileup_threshold | (s.pileup_reject ? FC_DIG_PILEUP_REJECT_MASK : 0));
+  write(FC_DIG_ENERGY, s.energy_shift | s.baseline_shift << 8);
+}
+
+void Bench::write_channel(int channel, const dig::ChannelSettings& c) {
+  write(FC_DIG_THRESHOLD(channel), c.threshold);
+  write(FC_DIG_BASELINE(channel), c.baseline);
+  write(FC_DIG_CHANNEL(channel), (c.enable ? 1u : 0u) | c.crystal << 16);
+}
+
+void Bench::write_fine(const std::array<int32_t, dig::kFineEntries>& table) {
+  for (int f = 0; f < dig::kFineEntries; f++) {
+    if (table[f] != model.fine[f])
+      write(FC_DIG_FINE(f), static_cast<uint32_t>(table[f]) & FC_DIG_FINE_MASK);
+  }
+}
+
+void Bench::set_enable(bool enable, bool cascade) {
+  write(FC_DIG_CONTROL, (enable ? 1u : 0u) | (cascade ? 2u : 0u));
+}
+
+void Bench::load_time(uint64_t time) {
+  write(FC_DIG_TIME_LOAD_LO, static_cast<uint32_t>(time) & FC_DIG_TIME_LOAD_LO_MASK);
+  write(FC_DIG_TIME_LOAD_HI, static_cast<uint32_t>(time >> 32) & FC_DIG_TIME_LOAD_HI_MASK);
+  write(FC_DIG_TIME_ARM, FC_DIG_TIME_ARM_ARM);
+  h.steps(2);
+  h.pulse_sync();
+  h.steps(3);
+}
+
+void Bench::setup_channel(int channel, unsigned baseline, unsigned threshold) {
+  dig::ChannelSettings settings;
+  settings.enable = true;
+  settings.baseline = baseline;
+  settings.threshold = threshold;
+  settings.crystal = crystal_of(channel);
+  write_channel(channel, settings);
+  pulses.baseline[channel] = static_cast<uint16_t>(baseline);
+}
+
+void Bench::start(const dig::Settings& settings, int count, uint64_t time, bool cascade) {
+  reset();
+  write_settings(settings);
+  for (int channel = 0; channel < count; channel++) setup_channel(channel);
+  load_time(time);
+  set_enable(true, cascade);
+}
+
+void Bench::run(uint64_t cycles) { h.steps(cycles); }
+
+void Bench::settle() { h.steps(model.settings.inspect + 120 + 16 * 8); }
+
+Pulse Bench::pulse(uint64_t cycle, double amplitude, double phase) const {
+  Pulse pulse;
+  pulse.cycle = cycle;
+  pulse.amplitude = amplitude;
+  pulse.phase = phase;
+  return pulse;
+}
+
+void Bench::random_pulses(std::mt19937_64& rng, int channels, int count, uint64_t from,
+                          uint64_t spacing) {
+  std::uniform_real_distribution<double> phase(0, 1);
+  std::uniform_real_distribution<double> amplitude(150, 2500);
+  for (int i = 0; i < count; i++) {
+    int channel = static_cast<int>(rng() % channels);
+    pulses.add(channel, pulse(from + i * spacing + rng() % spacing, amplitude(rng), phase(rng)));
+  }
+}
+
+void Bench::random_upstream(std::mt19937_64& rng, int64_t from, int count, int64_t mean_gap,
+                            unsigned first_crystal) {
+  std::exponential_distribution<double> gap(1.0 / static_cast<double>(mean_gap));
+  int64_t time = from;
+  for (int i = 0; i < count; i++) {
+    time += 1 + static_cast<int64_t>(gap(rng));
+    unsigned crystal = first_crystal + static_cast<unsigned>(rng() % (1024 - first_crystal));
+    h.cascade.add(CascadeSingle{time, crystal, static_cast<unsigned>(rng() % 4096), rng() % 5 == 0});
+  }
+}
+
+Snapshot Bench::snapshot() {
+  Snapshot result;
+  write(FC_DIG_SNAPSHOT, FC_DIG_SNAPSHOT_START);
+  int polls = 0;
+  while (apb.read(FC_DIG_SNAPSHOT) & FC_DIG_SNAPSHOT_BUSY) {
+    if (++polls > kChannels + 8) fail("SNAPSHOT stays busy");
+  }
+  for (int i = 0; i < dig::kGlobalCounts; i++) result.global[i] = apb.read(FC_DIG_COUNT(i));
+  result.channel.resize(kChannels);
+  for (int n = 0; n < kChannels; n++) {
+    for (int j = 0; j < dig::kChannelCounts; j++)
+      result.channel[n][j] = apb.read(FC_DIG_CHAN_COUNT(n, j));
+  }
+  return result;
+}
+
+std::string Bench::finish(const CheckOptions& options) {
+  settle();
+  set_enable(false);
+  h.steps(200);
+  check_singles(options);
+  if (options.counters) {
+    Snapshot counts = snapshot();
+    check_counters(options, counts);
+  }
+  if (options.irq) check_irq();
+  h.checker.finish(h.cycle);
+  char text[160];
+  std::snprintf(text, sizeof text,
+                "%zu singles (%zu upstream), %zu heartbeats, heartbeat gap up to %llu cycles, %llu records lost",
+                link_singles.size(), model.upstream.size(), link_heartbeats.size(),
+                static_cast<unsigned long long>(h.checker.max_spacing),
+                static_cast<unsigned long long>(lost_records));
+  return text;
+}
+
+std::vector<dig::Single> sorted_singles(const dig::Model& model) { return model.expected(); }
+
+// Singles with equal time and index may leave in either order, so the search passes over
+// expected singles of the same key as the one seen. It also passes over singles that may be lost.
+void Bench::check_singles(const CheckOptions& options) {
+  std::vector<dig::Single> expected = model.expected();
+  std::vector<bool> used(expected.size(), false);
+  std::vector<uint64_t> missing(kChannels, 0);
+  lost_records = 0;
+  auto skippable = [&](const dig::Single& single) {
+    return single.optional || (options.queue_losses && single.channel >= 0);
+  };
+  auto lose = [&](size_t index) {
+    used[index] = true;
+    if (expected[index].channel >= 0) {
+      missing[expected[index].channel]++;
+      lost_records++;
+    }
+  };
+
+  size_t first = 0;
+  for (size_t a = 0; a < link_singles.size(); a++) {
+    const LinkRecord& actual = link_singles[a];
+    unsigned local = beat::local_index(actual.data);
+    size_t k = first;
+    bool found = false;
+    for (; k < expected.size(); k++) {
+      const dig::Single& candidate = expected[k];
+      if (used[k]) continue;
+      if (candidate.beat() == actual.data && candidate.time == actual.time) {
+        found = true;
+        break;
+      }
+      bool same_key = candidate.time == actual.time && candidate.local == local;
+      if (!same_key && !skippable(candidate)) break;
+    }
+    if (!found) {
+      std::string want = k < expected.size() ? dig::describe(expected[k]) : "nothing more";
+      fail("link single " + std::to_string(a) + " " + describe_record(actual) + " (" +
+           hex(actual.data) + "), model expects " + want);
+    }
+    used[k] = true;
+    for (size_t j = first; j < k; j++) {
+      if (used[j]) continue;
+      if (expected[j].time == actual.time && expected[j].local == local) continue;
+      lose(j);
+    }
+    while (first < expected.size() && used[first]) first++;
+  }
+
+  for (size_t j = first; j < expected.size(); j++) {
+    if (used[j]) continue;
+    if (!skippable(expected[j])) {
+      fail("model expects " + dig::describe(expected[j]) + " that never came (" +
+           std::to_string(link_singles.size()) + " singles seen)");
+    }
+    lose(j);
+  }
+
+  // records missing from the link were queue losses, which the model had counted as sent
+  for (int channel = 0; channel < kChannels; channel++) {
+    model.units[channel].counts[dig::kQueueLoss] = missing[channel];
+    model.units[channel].counts[dig::kSent] -= missing[channel];
+  }
+}
+
+void Bench::check_counters(const CheckOptions& options, const Snapshot& snapshot) {
+  (void)options;
+  static const char* kChannelNames[] = {"triggers", "sent", "flagged", "pile-up losses",
+                                        "queue losses", "no-crossing", "saturated"};
+  static const char* kGlobalNames[] = {"cascade singles", "cascade heartbeats",
+                                       "cascade reserved", "dropped reserved",
+                                       "dropped without reference", "dropped backward",
+                                       "dropped late", "heartbeats sent"};
+  for (int n = 0; n < kChannels; n++) {
+    for (int j = 0; j < dig::kChannelCounts; j++) {
+      uint64_t want = model.units[n].counts[j];
+      if (snapshot.channel[n][j] != static_cast<uint32_t>(want)) {
+        fail("channel " + std::to_string(n) + " counter " + kChannelNames[j] + " reads " +
+             std::to_string(snapshot.channel[n][j]) + ", model " + std::to_string(want));
+      }
+    }
+  }
+
+  // late drops of upstream singles near the floor depend on cycle timing
+  std::array<uint64_t, dig::kGlobalCounts> want = model.global;
+  want[dig::kHeartbeatSent] = link_heartbeats.size();
+  uint64_t optional_dropped = 0;
+  for (const dig::Single& single : model.upstream) {
+    if (!single.optional) continue;
+    bool seen = std::any_of(link_singles.begin(), link_singles.end(), [&](const LinkRecord& r) {
+      return r.time == single.time && r.data == single.beat();
+    });
+    if (!seen) optional_dropped++;
+  }
+  want[dig::kDropLate] += optional_dropped;
+  for (int i = 0; i < dig::kGlobalCounts; i++) {
+    if (snapshot.global[i] != static_cast<uint32_t>(want[i])) {
+      fail(std::string("global counter ") + kGlobalNames[i] + " reads " +
+           std::to_string(snapshot.global[i]) + ", model " + std::to_string(want[i]));
+    }
+  }
+  for (int n = 0; n < kChannels; n++) {
+    if (snapshot.channel[n][dig::kQueueLoss]) expected_irq_ |= FC_DIG_IRQ_QUEUE_LOSS;
+  }
+  for (int i = dig::kDropReserved; i <= dig::kDropLate; i++) {
+    if (want[i]) expected_irq_ |= FC_DIG_IRQ_CASCADE_DROP;
+  }
+}
+
+void Bench::check_irq() {
+  uint32_t raw = apb.read(FC_DIG_IRQ_RAW);
+  if (raw != expected_irq_) {
+    char text[80];
+    std::snprintf(text, sizeof text, "IRQ_RAW reads 0x%x, expected 0x%x", raw, expected_irq_);
+    fail(text);
+  }
+  uint32_t enable = apb.read(FC_DIG_IRQ_ENABLE);
+  uint32_t status = apb.read(FC_DIG_IRQ_STATUS);
+  if (status != (raw & enable)) fail("IRQ_STATUS is not IRQ_RAW & IRQ_ENABLE");
+  if (h.irq != (status != 0)) fail("irq_o does not follow IRQ_STATUS");
+}
+
+uint64_t Bench::raw_time(uint64_t cycle) const {
+  (void)cycle;
+  return time_.counter;
+}

@@ -32,7 +32,8 @@ Otherwise the baseline is tracked:
 
    a[n + 1] = a[n], otherwise
 
-The channel is idle at sample n when no pulse is in progress (see Pulses). The accumulator stays
+The channel is idle at sample n when no pulse was in progress before the rules of sample n apply
+(see Pulses), so the sample at which a pulse completes is not idle. The accumulator stays
 between its old value and 256 x[n], so B never leaves 0 to 4095. A rounded value always lies within
 one LSB of a constant input for k up to 7. Tracking starts from ``BASELINE`` when it is switched on.
 

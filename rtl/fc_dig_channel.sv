@@ -187,7 +187,7 @@ module fc_dig_channel
   end
 
   // tracked baseline, rounded candidates ahead of the select
-  assign base_update = track && !ongoing && armed_q && (signal < $signed(
+  assign base_update = track && !in_pulse && armed_q && (signal < $signed(
       {1'b0, chan_cfg_i.threshold}
   ));
   assign accum_diff = $signed({1'b0, sample_q, BaselineFracW'(0)}) - $signed({1'b0, accum_q});

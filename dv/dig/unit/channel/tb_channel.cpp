@@ -92,7 +92,7 @@ class ChannelModel {
     const bool edge = active && above && !above_before;
     const bool fire = active && armed_ && sn >= cfg.threshold;
     const int rearm = cfg.threshold - cfg.hysteresis;
-    bool ongoing = false;
+    const bool idle = !in_pulse_;
 
     if (!active) {
       in_pulse_ = false;
@@ -101,7 +101,6 @@ class ChannelModel {
         complete(n);
         in_pulse_ = false;
       }
-      ongoing = in_pulse_;
       if (!in_pulse_) {
         if (fire || (edge && !armed_)) begin(n, cfg, at(s_, n - 4) >= rearm);
       } else {
@@ -122,7 +121,7 @@ class ChannelModel {
 
     if (!track) {
       accum_ = int64_t(cfg.baseline) << 8;
-    } else if (!ongoing && armed_ && sn < cfg.threshold) {
+    } else if (idle && armed_ && sn < cfg.threshold) {
       accum_ += ((int64_t(xn) << 8) - accum_) >> cfg.baseline_shift;
     }
     if (!active) {

@@ -185,6 +185,8 @@ ApbResult Bench::write(uint16_t addr, uint32_t value) {
     std::snprintf(text, sizeof text, "pslverr on write of 0x%08x to 0x%04x", value, addr);
     fail(text);
   }
+  if (addr == FC_DIG_CONTROL && (value & FC_DIG_CONTROL_ENABLE_MASK) && !model.settings.enable)
+    enable_cycle = result.cycle;
   events_.push_back(Event{result.cycle, addr, value});
   return result;
 }

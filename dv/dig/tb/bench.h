@@ -100,6 +100,8 @@ class Bench {
   // singles taken before the last reset
   std::vector<LinkRecord> old_singles;
   TimeBase time_;
+  // cycle of the write that last set ENABLE
+  uint64_t enable_cycle = 0;
   uint64_t lost_records = 0;
   int64_t late_band = 24 * dig::kCycleLsb;
 

@@ -91,6 +91,24 @@ std::string test_heartbeat_spacing(const TestArgs& args) {
   if (ready > settings.heartbeat_interval + 1u)
     fail("heartbeats " + std::to_string(ready) + " cycles apart on a ready link");
 
+  // on a ready link every heartbeat leaves in the cycle after it falls due
+  const unsigned interval = settings.heartbeat_interval;
+  for (const LinkRecord& heartbeat : bench.link_heartbeats) {
+    if ((heartbeat.cycle - bench.enable_cycle - 1) % interval != 0)
+      fail("heartbeat at cycle " + std::to_string(heartbeat.cycle) + " off the schedule from " +
+           std::to_string(bench.enable_cycle));
+  }
+
+  // a new interval applies from the next due cycle on
+  bench.write(FC_DIG_HEARTBEAT, 5);
+  size_t before = bench.link_heartbeats.size();
+  bench.run(400);
+  for (size_t i = before + 2; i < bench.link_heartbeats.size(); i++) {
+    uint64_t gap = bench.link_heartbeats[i].cycle - bench.link_heartbeats[i - 1].cycle;
+    if (gap != 5) fail("heartbeats " + std::to_string(gap) + " cycles apart after HEARTBEAT 5");
+  }
+  bench.write(FC_DIG_HEARTBEAT, interval);
+
   bench.h.checker.max_spacing = 0;
   bench.h.sink.set_bounded(10);
   add_hits(bench, rng, bench.h.cycle + 20, 150, 10, 2);

@@ -54,43 +54,20 @@ module fc_dig_system
     output logic                  cdu_pslverr_o,
     output logic                  cdu_irq_o,
 
-    // cdu memory port
-    output logic                axi_awvalid_o,
-    input  logic                axi_awready_i,
-    output logic [  AxiIdW-1:0] axi_awid_o,
-    output logic [   AddrW-1:0] axi_awaddr_o,
-    output logic [ AxiLenW-1:0] axi_awlen_o,
-    output logic [         2:0] axi_awsize_o,
-    output logic [         1:0] axi_awburst_o,
-    output logic                axi_awlock_o,
-    output logic [         3:0] axi_awcache_o,
-    output logic [         2:0] axi_awprot_o,
-    output logic                axi_wvalid_o,
-    input  logic                axi_wready_i,
-    output logic [AxiDataW-1:0] axi_wdata_o,
-    output logic [AxiStrbW-1:0] axi_wstrb_o,
-    output logic                axi_wlast_o,
-    input  logic                axi_bvalid_i,
-    output logic                axi_bready_o,
-    input  logic [  AxiIdW-1:0] axi_bid_i,
-    input  logic [         1:0] axi_bresp_i,
-    output logic                axi_arvalid_o,
-    input  logic                axi_arready_i,
-    output logic [  AxiIdW-1:0] axi_arid_o,
-    output logic [   AddrW-1:0] axi_araddr_o,
-    output logic [ AxiLenW-1:0] axi_arlen_o,
-    output logic [         2:0] axi_arsize_o,
-    output logic [         1:0] axi_arburst_o,
-    output logic                axi_arlock_o,
-    output logic [         3:0] axi_arcache_o,
-    output logic [         2:0] axi_arprot_o,
-    input  logic                axi_rvalid_i,
-    output logic                axi_rready_o,
-    input  logic [  AxiIdW-1:0] axi_rid_i,
-    input  logic [AxiDataW-1:0] axi_rdata_i,
-    input  logic [         1:0] axi_rresp_i,
-    input  logic                axi_rlast_i
+    // list-mode writes answered so far, and any histogram read
+    output logic [31:0] memory_writes_o,
+    output logic        memory_read_o
 );
+
+  logic                axi_awvalid;
+  logic                axi_awready;
+  logic                axi_wvalid;
+  logic                axi_wready;
+  logic                axi_bvalid;
+  logic                axi_arvalid;
+  logic [        31:0] aw_count_q;
+  logic [        31:0] w_count_q;
+  logic [        31:0] b_count_q;
 
   logic             chain_tvalid;
   logic             chain_tready;
@@ -115,7 +92,7 @@ module fc_dig_system
       .link_tready_i  (chain_tready),
       .link_tdata_o   (chain_tdata),
       .apb_psel_i     (dig_psel_i[0]),
-      .apb_penable_i  (dig_penable_i),
+      .apb_penable_i  (dig_penable_i && dig_psel_i[0]),
       .apb_pwrite_i   (dig_pwrite_i),
       .apb_paddr_i    (dig_paddr_i),
       .apb_pwdata_i   (dig_pwdata_i),
@@ -142,7 +119,7 @@ module fc_dig_system
       .link_tready_i  (module_tready_i),
       .link_tdata_o   (module_tdata_o),
       .apb_psel_i     (dig_psel_i[1]),
-      .apb_penable_i  (dig_penable_i),
+      .apb_penable_i  (dig_penable_i && dig_psel_i[1]),
       .apb_pwrite_i   (dig_pwrite_i),
       .apb_paddr_i    (dig_paddr_i),
       .apb_pwdata_i   (dig_pwdata_i),
@@ -153,6 +130,25 @@ module fc_dig_system
       .apb_pslverr_o  (dig_pslverr_o[1]),
       .irq_o          (dig_irq_o[1])
   );
+
+  // memory that takes every write at once and answers in order; only list mode writes here
+  assign axi_awready     = 1'b1;
+  assign axi_wready      = 1'b1;
+  assign axi_bvalid      = aw_count_q != b_count_q && w_count_q != b_count_q;
+  assign memory_writes_o = b_count_q;
+  assign memory_read_o   = axi_arvalid;
+
+  always_ff @(posedge clk_cdu_i or negedge rst_cdu_ni) begin
+    if (!rst_cdu_ni) begin
+      aw_count_q <= '0;
+      w_count_q  <= '0;
+      b_count_q  <= '0;
+    end else begin
+      if (axi_awvalid && axi_awready) aw_count_q <= aw_count_q + 1;
+      if (axi_wvalid && axi_wready) w_count_q <= w_count_q + 1;
+      if (axi_bvalid) b_count_q <= b_count_q + 1;
+    end
+  end
 
   // smallest build
   fc_cdu #(
@@ -175,41 +171,41 @@ module fc_dig_system
       .apb_pready_o (cdu_pready_o),
       .apb_prdata_o (cdu_prdata_o),
       .apb_pslverr_o(cdu_pslverr_o),
-      .axi_awvalid_o(axi_awvalid_o),
-      .axi_awready_i(axi_awready_i),
-      .axi_awid_o   (axi_awid_o),
-      .axi_awaddr_o (axi_awaddr_o),
-      .axi_awlen_o  (axi_awlen_o),
-      .axi_awsize_o (axi_awsize_o),
-      .axi_awburst_o(axi_awburst_o),
-      .axi_awlock_o (axi_awlock_o),
-      .axi_awcache_o(axi_awcache_o),
-      .axi_awprot_o (axi_awprot_o),
-      .axi_wvalid_o (axi_wvalid_o),
-      .axi_wready_i (axi_wready_i),
-      .axi_wdata_o  (axi_wdata_o),
-      .axi_wstrb_o  (axi_wstrb_o),
-      .axi_wlast_o  (axi_wlast_o),
-      .axi_bvalid_i (axi_bvalid_i),
-      .axi_bready_o (axi_bready_o),
-      .axi_bid_i    (axi_bid_i),
-      .axi_bresp_i  (axi_bresp_i),
-      .axi_arvalid_o(axi_arvalid_o),
-      .axi_arready_i(axi_arready_i),
-      .axi_arid_o   (axi_arid_o),
-      .axi_araddr_o (axi_araddr_o),
-      .axi_arlen_o  (axi_arlen_o),
-      .axi_arsize_o (axi_arsize_o),
-      .axi_arburst_o(axi_arburst_o),
-      .axi_arlock_o (axi_arlock_o),
-      .axi_arcache_o(axi_arcache_o),
-      .axi_arprot_o (axi_arprot_o),
-      .axi_rvalid_i (axi_rvalid_i),
-      .axi_rready_o (axi_rready_o),
-      .axi_rid_i    (axi_rid_i),
-      .axi_rdata_i  (axi_rdata_i),
-      .axi_rresp_i  (axi_rresp_i),
-      .axi_rlast_i  (axi_rlast_i),
+      .axi_awvalid_o(axi_awvalid),
+      .axi_awready_i(axi_awready),
+      .axi_awid_o   (),
+      .axi_awaddr_o (),
+      .axi_awlen_o  (),
+      .axi_awsize_o (),
+      .axi_awburst_o(),
+      .axi_awlock_o (),
+      .axi_awcache_o(),
+      .axi_awprot_o (),
+      .axi_wvalid_o (axi_wvalid),
+      .axi_wready_i (axi_wready),
+      .axi_wdata_o  (),
+      .axi_wstrb_o  (),
+      .axi_wlast_o  (),
+      .axi_bvalid_i (axi_bvalid),
+      .axi_bready_o (),
+      .axi_bid_i    (ListModeId),
+      .axi_bresp_i  (2'b00),
+      .axi_arvalid_o(axi_arvalid),
+      .axi_arready_i(1'b1),
+      .axi_arid_o   (),
+      .axi_araddr_o (),
+      .axi_arlen_o  (),
+      .axi_arsize_o (),
+      .axi_arburst_o(),
+      .axi_arlock_o (),
+      .axi_arcache_o(),
+      .axi_arprot_o (),
+      .axi_rvalid_i (1'b0),
+      .axi_rready_o (),
+      .axi_rid_i    ('0),
+      .axi_rdata_i  ('0),
+      .axi_rresp_i  (2'b00),
+      .axi_rlast_i  (1'b0),
       .irq_o        (cdu_irq_o)
   );
 

@@ -20,9 +20,9 @@ export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file
 verilator --cc --exe --build --assert -O2 -j "$jobs" --output-groups 0 \
   --top-module fc_dig_system -Mdir "$out/obj" -o "$out/fc_dig_system" \
   +incdir+rtl \
-  -CFLAGS "-std=c++17 -O2 -DVL_USER_STOP -I$repo/dv/dig/tb -I$repo/dv/tb -I$repo/sw" \
+  -CFLAGS "-std=c++17 -O2 -DVL_USER_STOP -I$repo/dv/dig/tb -I$repo/sw" \
   $sources dv/dig/system/fc_dig_system.sv \
-  dv/dig/system/system_main.cpp dv/dig/tb/sipm.cpp dv/tb/axi_memory.cpp
+  dv/dig/system/system_main.cpp dv/dig/tb/sipm.cpp
 
 status=0
 for seed in 1 2 3; do

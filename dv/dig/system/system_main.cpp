@@ -15,17 +15,15 @@
 #include <vector>
 
 #include "Vfc_dig_system.h"
-#include "axi_memory.h"
 #include "fc_cdu_regs.h"
 #include "fc_dig_regs.h"
 #include "sipm.h"
 
 double sc_time_stamp() { return 0; }
 
-[[noreturn]] void fail(const std::string& reason);
-void fail(const std::string& reason) { throw std::runtime_error(reason); }
-
 namespace {
+
+[[noreturn]] void fail(const std::string& reason) { throw std::runtime_error(reason); }
 
 constexpr int kChannels = 8;
 constexpr int kLinks = 2;
@@ -167,7 +165,6 @@ class System {
     context_->randSeed(static_cast<int>(seed & 0x7fffffff));
     context_->assertOn(false);
     top_ = std::make_unique<Vfc_dig_system>(context_.get(), "top");
-    memory.jitter_rng.seed(seed ^ 0x5eed);
 
     top_->clk_dig_i = 0;
     top_->clk_cdu_i = 0;
@@ -181,9 +178,9 @@ class System {
 
   ~System() { top_->final(); }
 
-  static dig::SipmSettings sipm_settings() { return dig::SipmSettings(); }
+  static sipm::Settings sipm_settings() { return sipm::Settings(); }
 
-  dig::SipmModel& sipm(int which) { return which ? second_ : first_; }
+  sipm::Model& sipm(int which) { return which ? second_ : first_; }
 
   // one clock edge, whichever is due first
   void advance() {
@@ -266,6 +263,7 @@ class System {
   uint32_t cdu_read(uint16_t addr) { return cdu_access(false, addr, 0); }
 
   void pulse_sync() { sync_next_ = true; }
+  uint32_t memory_writes() const { return top_->memory_writes_o; }
 
   uint64_t dig_cycle = 0;
   uint64_t cdu_cycle = 0;
@@ -273,7 +271,6 @@ class System {
   bool cdu_reset = true;
 
   ModuleLink link;
-  AxiMemory memory;
   std::multiset<SingleKey> upstream;
   std::vector<SingleKey> downstream;
   LinkTimes chain_;
@@ -348,24 +345,6 @@ class System {
       top_->link_tdata_i[1] = static_cast<uint32_t>(link.head() >> 32);
     }
 
-    memory.drive(cdu_cycle, rng_);
-    const AxiSubordinatePins& pins = memory.out;
-    top_->axi_awready_i = pins.awready;
-    top_->axi_wready_i = pins.wready;
-    top_->axi_arready_i = pins.arready;
-    top_->axi_bvalid_i = pins.bvalid;
-    top_->axi_bid_i = pins.bid;
-    top_->axi_bresp_i = pins.bresp;
-    top_->axi_rvalid_i = pins.rvalid;
-    top_->axi_rid_i = pins.rid;
-    top_->axi_rresp_i = pins.rresp;
-    top_->axi_rlast_i = pins.rlast;
-    for (int word = 0; word < 8; word++) {
-      uint32_t value = 0;
-      for (int byte = 3; byte >= 0; byte--) value = (value << 8) | pins.rdata[4 * word + byte];
-      top_->axi_rdata_i[word] = value;
-    }
-
     top_->cdu_psel_i = cdu_apb_.sel;
     top_->cdu_penable_i = cdu_apb_.enable;
     top_->cdu_pwrite_i = cdu_apb_.write;
@@ -383,48 +362,22 @@ class System {
       cdu_apb_.rdata = top_->cdu_prdata_o;
       cdu_apb_.error = top_->cdu_pslverr_o;
     }
-    AxiManagerPins manager;
-    manager.awvalid = top_->axi_awvalid_o;
-    manager.aw.id = top_->axi_awid_o;
-    manager.aw.addr = top_->axi_awaddr_o;
-    manager.aw.len = top_->axi_awlen_o;
-    manager.aw.size = top_->axi_awsize_o;
-    manager.aw.burst = top_->axi_awburst_o;
-    manager.aw.lock = top_->axi_awlock_o;
-    manager.aw.cache = top_->axi_awcache_o;
-    manager.aw.prot = top_->axi_awprot_o;
-    manager.wvalid = top_->axi_wvalid_o;
-    for (int word = 0; word < 8; word++) {
-      uint32_t value = top_->axi_wdata_o[word];
-      for (int byte = 0; byte < 4; byte++) manager.wdata[4 * word + byte] = static_cast<uint8_t>(value >> (8 * byte));
-    }
-    manager.wstrb = top_->axi_wstrb_o;
-    manager.wlast = top_->axi_wlast_o;
-    manager.bready = top_->axi_bready_o;
-    manager.arvalid = top_->axi_arvalid_o;
-    manager.ar.id = top_->axi_arid_o;
-    manager.ar.addr = top_->axi_araddr_o;
-    manager.rready = top_->axi_rready_o;
-    if (cdu_reset && manager.arvalid) fail("histogram read in a build without the histogrammer");
+    if (cdu_reset && top_->memory_read_o) fail("histogram read in a build without the histogrammer");
 
     top_->clk_cdu_i = 1;
     top_->eval();
     cdu_cycle++;
 
-    if (!cdu_reset) {
-      memory.clear();
-      return;
-    }
+    if (!cdu_reset) return;
     if (accepted) {
       if ((link.head() >> 62) == 0) cdu_singles++;
       link.pop();
     }
-    memory.update(cdu_cycle, manager);
   }
 
   std::mt19937_64 rng_;
-  dig::SipmModel first_;
-  dig::SipmModel second_;
+  sipm::Model first_;
+  sipm::Model second_;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vfc_dig_system> top_;
   int64_t now_ps_ = 0;
@@ -527,9 +480,9 @@ std::string run(uint64_t seed) {
   configure_digitizers(system);
 
   // correlated hits over each digitizer's channels at 1 M pulses/s per channel
-  double start_ns = static_cast<double>(system.dig_cycle + 50) * dig::kSampleNs;
+  double start_ns = static_cast<double>(system.dig_cycle + 50) * sipm::kSampleNs;
   for (int which = 0; which < 2; which++) {
-    dig::Source source;
+    sipm::Source source;
     for (int channel = 0; channel < kChannels; channel++) source.channels.push_back(channel);
     source.pulse_rate_hz = 1.0e6;
     source.start_ns = start_ns;
@@ -554,9 +507,9 @@ std::string run(uint64_t seed) {
   std::snprintf(text, sizeof text,
                 "sent %" PRIu64 " (upstream %zu), cdu accepted %u merged %u lost %u late %u out-of-order %u "
                 "no-reference %u format %u bad-crystal %u discarded %u, module link stalled %" PRIu64
-                " cycles, queue peak %zu, pauses %" PRIu64,
+                " cycles, queue peak %zu, pauses %" PRIu64 ", list-mode writes %u",
                 sent, system.upstream.size(), accepted, merged, lost, late, order, no_reference, format, bad,
-                discarded, system.module_stall_cycles, system.link.peak, system.link.pauses);
+                discarded, system.module_stall_cycles, system.link.peak, system.link.pauses, system.memory_writes());
   std::printf("%s\n", text);
 
   if (sent < 100) fail("too few singles sent to mean anything");

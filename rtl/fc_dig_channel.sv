@@ -9,7 +9,10 @@ module fc_dig_channel
 
     // samples and settings
     input sample_t    sample_i,
+    // bits 7:0 of module time are always zero and are not read
+    /* verilator lint_off UNUSEDSIGNAL */
     input time_t      time_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic       enable_i,
     input pulse_cfg_t pulse_cfg_i,
     input chan_cfg_t  chan_cfg_i,
@@ -108,7 +111,9 @@ module fc_dig_channel
   logic         [   LookbackDepth-1:0] rise_window;
   cfd_t         [   LookbackDepth-1:0] window_before;
   cfd_t         [   LookbackDepth-1:0] window_after;
-  time_t        [       WmarkBack-1:0] back_time;
+  logic         [           BackW-1:0] hit_offset;
+  time_t                               hit_time;
+  time_t                               bound_time;
 
   // record being built
   logic                                search_q;
@@ -227,7 +232,7 @@ module fc_dig_channel
       shift_q <= '0;
     end else begin
       sample_q <= sample_i;
-      sample_time_q <= time_i;
+      sample_time_q <= {time_i[TimeW-1:CycleShift], CycleShift'(0)};
       stage_time_q <= sample_time_q;
       accum_q <= accum_d;
       track_base_q <= track_base_d;
@@ -293,12 +298,10 @@ module fc_dig_channel
     window_after[CfdLookback]  = cfd;
   end
 
-  // times of the samples one to four before the record stage sample
-  always_comb begin
-    for (int back = 0; back < int'(WmarkBack); back++) begin
-      back_time[back] = stage_time_q - ((time_t'(back) + time_t'(1)) << CycleShift);
-    end
-  end
+  // time of sample m - 1, and the earliest a crossing still to come can have
+  assign hit_offset = (start_q ? hit_back : '0) + BackW'(1);
+  assign hit_time   = stage_time_q - (time_t'(hit_offset) << CycleShift);
+  assign bound_time = stage_time_q - (time_t'(WmarkBack) << CycleShift);
 
   // gate sum of a new pulse, the samples before the trigger masked by pre
   always_comb begin
@@ -389,13 +392,12 @@ module fc_dig_channel
       if (hit && !abandon_q) begin
         if (start_q) begin
           before_q <= window_before[hit_slot];
-          after_q <= window_after[hit_slot];
-          found_time_q <= back_time[hit_back];
+          after_q  <= window_after[hit_slot];
         end else begin
           before_q <= cfd_q[0];
-          after_q <= cfd;
-          found_time_q <= back_time[0];
+          after_q  <= cfd;
         end
+        found_time_q <= hit_time;
       end
     end
   end
@@ -425,7 +427,7 @@ module fc_dig_channel
 
   // watermark over the queue, the pending crossing and the next triggers
   always_comb begin
-    low_entries = back_time[WmarkBack-1];
+    low_entries = bound_time;
     if (count_q != '0 && time_before(entry_q[0].sample_time, low_entries)) begin
       low_entries = entry_q[0].sample_time;
     end

@@ -37,9 +37,13 @@ run --test=tails --seed=10 +verilator+seed+10
 for seed in 11 12 13; do
   run --test=enables --seed=$seed +verilator+seed+$seed
 done
-for seed in 21 22 23 24; do
+for seed in 21 22 23 24 25 26 27 28; do
   run --test=mixed --seed=$seed +verilator+seed+$seed
 done
+
+# reset in mid-traffic, with pulses in progress and records queued
+run --test=mixed --seed=31 --reset-at=77777 +verilator+seed+31
+run --test=queue --seed=32 --reset-at=2100 +verilator+seed+32
 
 if [ "$status" -ne 0 ]; then
   echo "channel unit test FAILED"

@@ -250,7 +250,9 @@ class Bench {
  public:
   Bench() : top_(std::make_unique<Vtb_channel>()) {}
 
-  int run(const Scenario& scenario, std::mt19937_64& rng) {
+  // with abort set, the run stops after the last sample, in mid-traffic, for a reset
+  int run(const Scenario& scenario, std::mt19937_64& rng, bool abort = false) {
+    model_ = ChannelModel();
     model_.time_base = scenario.time_base;
     reset(scenario.settings.front());
     const int64_t length = int64_t(scenario.samples.size());
@@ -260,13 +262,19 @@ class Bench {
     bool mark_valid = false;
     uint64_t records = 0;
 
-    for (int64_t cycle = 0; cycle < length + kQuietCycles; cycle++) {
+    for (int64_t cycle = 0; cycle < length + (abort ? 0 : kQuietCycles); cycle++) {
       // after the last sample the channel is disabled, so pulses in progress are abandoned
       Settings cfg = scenario.settings[size_t(std::min(cycle, length - 1))];
       if (cycle > length) cfg.enable = false;
+      // the register block holds its reset values for the first cycles after a reset
+      if (cycle < kWarmCycles) {
+        cfg.enable = false;
+        cfg.chan_enable = false;
+        cfg.baseline = 0;
+      }
       const int sample = cycle < length ? scenario.samples[size_t(cycle)] : scenario.samples.back();
       drive(cfg, sample, (scenario.time_base + uint64_t(cycle) * 256) & kTimeMask);
-      top_->record_ready_i = scenario.ready(cycle, rng) ? 1 : 0;
+      top_->record_ready_i = (cycle >= length || scenario.ready(cycle, rng)) ? 1 : 0;
       top_->eval();
 
       // the sample of the previous cycle meets the settings of this one
@@ -310,6 +318,10 @@ class Bench {
       clock();
     }
 
+    if (abort) {
+      std::printf("records %" PRIu64 " before the reset\n", records);
+      return 0;
+    }
     model_.counts[kSent] = records;
     if (!queue.empty()) return fail(length, "records left in the model queue");
     for (int bit = 0; bit < kCounters; bit++) {
@@ -656,8 +668,10 @@ int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   std::string test = "singles";
   uint64_t seed = 1;
+  size_t reset_at = 0;
   for (int arg = 1; arg < argc; arg++) {
     if (std::strncmp(argv[arg], "--test=", 7) == 0) test = argv[arg] + 7;
+    if (std::strncmp(argv[arg], "--reset-at=", 11) == 0) reset_at = std::strtoull(argv[arg] + 11, nullptr, 0);
     if (std::strncmp(argv[arg], "--seed=", 7) == 0) seed = std::strtoull(argv[arg] + 7, nullptr, 0);
   }
   std::mt19937_64 rng(seed);
@@ -689,7 +703,17 @@ int main(int argc, char** argv) {
     return 1;
   }
   Bench bench;
-  const int status = bench.run(scenario, rng);
+  int status = 0;
+  if (reset_at > 0 && reset_at < scenario.samples.size()) {
+    Scenario first = scenario;
+    first.samples.resize(reset_at);
+    first.settings.resize(reset_at);
+    scenario.samples.erase(scenario.samples.begin(), scenario.samples.begin() + long(reset_at));
+    scenario.settings.erase(scenario.settings.begin(), scenario.settings.begin() + long(reset_at));
+    scenario.time_base = (scenario.time_base + reset_at * 256) & kTimeMask;
+    status = bench.run(first, rng, true);
+  }
+  if (status == 0) status = bench.run(scenario, rng);
 #if VM_COVERAGE
   if (const char* folder = std::getenv("FC_COVERAGE_DIR")) {
     const std::string name = std::string(folder) + "/channel_" + test + "_" + std::to_string(seed) + ".dat";

@@ -140,7 +140,6 @@ module fc_dig_csr
     endcase
   endfunction
 
-  // byte strobes select the written bytes
   function automatic word_t merge(input word_t old_word, input word_t data,
                                   input logic [StrbW-1:0] strb);
     word_t mask;

@@ -42,7 +42,7 @@ module fc_dig_interp
 
   assign offset = time_t'(time_offset_i);
 
-  // energy: clamp at zero, shift, saturate
+  // energy clamp, shift and saturation
   logic    [ClampW-1:0] clamped;
   logic    [ClampW-1:0] shifted;
   energy_t              energy;

@@ -4,6 +4,7 @@
 #include <cmath>
 #include <cstdarg>
 #include <cstdio>
+#include <functional>
 #include <map>
 #include <random>
 #include <set>
@@ -13,6 +14,7 @@
 
 #include "apb_driver.h"
 #include "beat.h"
+#include "dig_model.h"
 #include "fc_dig_regs.h"
 #include "harness.h"
 #include "sipm.h"
@@ -95,32 +97,73 @@ class TargetBench {
       (record.heartbeat ? heartbeats : singles).push_back(record);
       accepted_cycles.push_back(record.cycle);
     };
+    h.on_samples = [this](uint64_t cycle, const std::vector<uint16_t>& driven, bool) {
+      if (!h.rst_n) return;
+      while (next_change_ < changes_.size() && changes_[next_change_].first <= cycle) {
+        changes_[next_change_].second(reference);
+        next_change_++;
+      }
+      reference.cycle(time_of(cycle), driven);
+    };
+  }
+
+  // a write that the reference model follows from the sample of its access cycle on
+  void write(uint16_t addr, uint32_t value, std::function<void(dig::Model&)> change = {}) {
+    uint64_t planned = h.cycle + 1;
+    if (change) changes_.push_back({planned, std::move(change)});
+    ApbResult result = apb.transfer(true, addr, value);
+    if (result.error) fail(format("pslverr on write of 0x%08x to 0x%04x", value, addr));
+    if (result.cycle != planned) fail(format("write to 0x%04x took a wait state", addr));
   }
 
   void start(const Setup& chosen) {
     setup = chosen;
     h.reset();
+    reference.reset();
 
-    apb.write(FC_DIG_CFD, setup.cfd_delay << FC_DIG_CFD_DELAY_SHIFT | setup.cfd_fraction << FC_DIG_CFD_FRACTION_SHIFT |
-                              setup.pileup_delay << FC_DIG_CFD_PILEUP_DELAY_SHIFT);
-    apb.write(FC_DIG_PULSE, setup.gate << FC_DIG_PULSE_GATE_SHIFT | setup.pre << FC_DIG_PULSE_PRE_SHIFT |
-                                setup.inspect << FC_DIG_PULSE_INSPECT_SHIFT);
-    apb.write(FC_DIG_HYSTERESIS, setup.hysteresis);
-    apb.write(FC_DIG_PILEUP, setup.pileup_threshold << FC_DIG_PILEUP_THRESHOLD_SHIFT);
-    apb.write(FC_DIG_ENERGY, setup.energy_shift << FC_DIG_ENERGY_SHIFT_SHIFT |
-                                 setup.baseline_shift << FC_DIG_ENERGY_BASELINE_SHIFT_SHIFT);
-    apb.write(FC_DIG_TIME_OFFSET, static_cast<uint32_t>(setup.time_offset));
-    apb.write(FC_DIG_HEARTBEAT, setup.heartbeat);
+    write(FC_DIG_CFD,
+          setup.cfd_delay << FC_DIG_CFD_DELAY_SHIFT | setup.cfd_fraction << FC_DIG_CFD_FRACTION_SHIFT |
+              setup.pileup_delay << FC_DIG_CFD_PILEUP_DELAY_SHIFT,
+          [this](dig::Model& model) {
+            model.settings.cfd_delay = setup.cfd_delay;
+            model.settings.cfd_fraction = setup.cfd_fraction;
+            model.settings.pileup_delay = setup.pileup_delay;
+          });
+    write(FC_DIG_PULSE,
+          setup.gate << FC_DIG_PULSE_GATE_SHIFT | setup.pre << FC_DIG_PULSE_PRE_SHIFT |
+              setup.inspect << FC_DIG_PULSE_INSPECT_SHIFT,
+          [this](dig::Model& model) {
+            model.settings.gate = setup.gate;
+            model.settings.pre = setup.pre;
+            model.settings.inspect = setup.inspect;
+          });
+    write(FC_DIG_HYSTERESIS, setup.hysteresis,
+          [this](dig::Model& model) { model.settings.hysteresis = setup.hysteresis; });
+    write(FC_DIG_PILEUP, setup.pileup_threshold << FC_DIG_PILEUP_THRESHOLD_SHIFT,
+          [this](dig::Model& model) { model.settings.pileup_threshold = setup.pileup_threshold; });
+    write(FC_DIG_ENERGY,
+          setup.energy_shift << FC_DIG_ENERGY_SHIFT_SHIFT | setup.baseline_shift << FC_DIG_ENERGY_BASELINE_SHIFT_SHIFT,
+          [this](dig::Model& model) {
+            model.settings.energy_shift = setup.energy_shift;
+            model.settings.baseline_shift = setup.baseline_shift;
+          });
+    write(FC_DIG_TIME_OFFSET, static_cast<uint32_t>(setup.time_offset),
+          [this](dig::Model& model) { model.settings.time_offset = setup.time_offset; });
+    write(FC_DIG_HEARTBEAT, setup.heartbeat);
     for (int channel = 0; channel < kChannels; channel++) {
-      apb.write(FC_DIG_THRESHOLD(channel), setup.threshold);
-      apb.write(FC_DIG_BASELINE(channel), static_cast<uint32_t>(physics.baseline(channel)));
-      apb.write(FC_DIG_CHANNEL(channel), FC_DIG_CHANNEL_ENABLE_MASK | static_cast<uint32_t>(channel) << 16);
+      unsigned baseline = static_cast<unsigned>(physics.baseline(channel));
+      write(FC_DIG_THRESHOLD(channel), setup.threshold,
+            [this, channel](dig::Model& model) { model.channel_settings[channel].threshold = setup.threshold; });
+      write(FC_DIG_BASELINE(channel), baseline,
+            [channel, baseline](dig::Model& model) { model.channel_settings[channel].baseline = baseline; });
+      write(FC_DIG_CHANNEL(channel), FC_DIG_CHANNEL_ENABLE_MASK | static_cast<uint32_t>(channel) << 16,
+            [channel](dig::Model& model) { model.channel_settings[channel].enable = true; });
     }
 
     // time load on a sync pulse, checked against the time register
-    apb.write(FC_DIG_TIME_LOAD_LO, static_cast<uint32_t>(kLoadTime));
-    apb.write(FC_DIG_TIME_LOAD_HI, static_cast<uint32_t>(kLoadTime >> 32));
-    apb.write(FC_DIG_TIME_ARM, FC_DIG_TIME_ARM_ARM);
+    write(FC_DIG_TIME_LOAD_LO, static_cast<uint32_t>(kLoadTime));
+    write(FC_DIG_TIME_LOAD_HI, static_cast<uint32_t>(kLoadTime >> 32));
+    write(FC_DIG_TIME_ARM, FC_DIG_TIME_ARM_ARM);
     sync_cycle_ = h.cycle;
     h.pulse_sync();
     h.step();
@@ -133,7 +176,8 @@ class TargetBench {
     if (setup.cascade) {
       h.cascade.start(static_cast<int64_t>(time_of(h.cycle)) + h.cascade.offset - h.cascade.latency);
     }
-    apb.write(FC_DIG_CONTROL, FC_DIG_CONTROL_ENABLE_MASK | (setup.cascade ? FC_DIG_CONTROL_CASCADE_MASK : 0));
+    write(FC_DIG_CONTROL, FC_DIG_CONTROL_ENABLE_MASK | (setup.cascade ? FC_DIG_CONTROL_CASCADE_MASK : 0),
+          [](dig::Model& model) { model.settings.enable = true; });
   }
 
   uint64_t time_of(uint64_t cycle) const {
@@ -175,6 +219,7 @@ class TargetBench {
   Harness h;
   ApbDriver apb;
   sipm::Model physics;
+  dig::Model reference{kChannels};
   Setup setup;
   std::vector<LinkRecord> singles;
   std::vector<LinkRecord> heartbeats;
@@ -183,6 +228,8 @@ class TargetBench {
  private:
   SipmSamples samples_;
   uint64_t sync_cycle_ = 0;
+  std::vector<std::pair<uint64_t, std::function<void(dig::Model&)>>> changes_;
+  size_t next_change_ = 0;
 };
 
 double photopeak_or_scatter(std::mt19937_64& rng) {
@@ -279,16 +326,18 @@ std::string rate_test(const TestArgs& args, bool hot) {
                    counts.global[FC_DIG_CNT_DROP_BACKWARD] + counts.global[FC_DIG_CNT_DROP_LATE];
   uint64_t sent = counts.total(FC_DIG_CHAN_CNT_SENT);
   uint64_t unmatched = local_singles > sent ? local_singles - sent : sent - local_singles;
-  uint64_t lost = queue_losses + drops + missing.size() + unmatched;
+  uint64_t expected = bench.reference.local.size();
+  uint64_t short_of_model = expected > local_singles ? expected - local_singles : 0;
+  uint64_t lost = queue_losses + drops + missing.size() + unmatched + short_of_model;
   double ready = 100.0 * static_cast<double>(bench.h.sink.ready_cycles) / static_cast<double>(bench.h.sink.cycles);
 
   std::string text = format(
       "no-loss %s: %zu channels at %.2f to %.2f M pulses/s (%" PRIu64 " pulses), upstream %zu singles at %.1f M/s, "
       "link ready %.1f%%: lost %" PRIu64 " (queue %" PRIu64 ", cascade drops %" PRIu64 ", upstream missing %zu, "
-      "local singles %" PRIu64 " against %" PRIu64 " counted sent), triggers %" PRIu64 ", pile-up losses %" PRIu64
+      "local singles %" PRIu64 " against %" PRIu64 " counted sent and %" PRIu64 " in the model), triggers %" PRIu64 ", pile-up losses %" PRIu64
       ", flagged %" PRIu64 " (target: none lost): %s",
       hot ? "hot" : "spread", source.channels.size(), lowest_rate, highest_rate, pulses, upstream.size(),
-      upstream.size() / (kRunNs * 1e-3), ready, lost, queue_losses, drops, missing.size(), local_singles, sent,
+      upstream.size() / (kRunNs * 1e-3), ready, lost, queue_losses, drops, missing.size(), local_singles, sent, expected,
       counts.total(FC_DIG_CHAN_CNT_TRIGGERS), counts.total(FC_DIG_CHAN_CNT_PILEUP_LOSS),
       counts.total(FC_DIG_CHAN_CNT_FLAGGED), lost ? "miss" : "pass");
   figure(text);
@@ -350,7 +399,8 @@ std::string timing_test(const TestArgs& args) {
   uint64_t below = 0;
   for (unsigned fraction = 0; fraction < 256; fraction++) {
     uint64_t entry = (256 * (2 * below + histogram[fraction]) + collected) / (2 * collected);
-    bench.apb.write(FC_DIG_FINE(fraction), static_cast<uint32_t>(entry) & FC_DIG_FINE_MASK);
+    bench.write(FC_DIG_FINE(fraction), static_cast<uint32_t>(entry) & FC_DIG_FINE_MASK,
+                [fraction, entry](dig::Model& model) { model.fine[fraction] = static_cast<int32_t>(entry); });
     below += histogram[fraction];
   }
 
@@ -445,49 +495,66 @@ std::string pileup_test(const TestArgs& args, unsigned delay) {
   bench.run_until(base + (kRounds + 2) * kSpacing * kNsPerCycle);
   Counts counts = bench.snapshot();
 
-  std::vector<std::vector<LinkRecord>> by_channel(kChannels);
+  struct Seen {
+    uint64_t time;
+    bool pileup;
+  };
+  struct Tally {
+    uint64_t flagged = 0;
+    uint64_t clean = 0;
+    uint64_t silent = 0;
+  };
+  auto classify = [&](const std::vector<std::vector<Seen>>& by_channel) {
+    Tally tally;
+    for (int channel = 0; channel < kChannels; channel++) {
+      for (double onset : first_onsets[channel]) {
+        double expected = bench.time_at(onset + crossing_ns) + setup.time_offset;
+        uint64_t low = static_cast<uint64_t>(expected - 64 * 40);
+        uint64_t high = static_cast<uint64_t>(expected + 64 * 300);
+        bool any = false;
+        bool unflagged = false;
+        for (const Seen& seen : by_channel[channel]) {
+          if (seen.time < low || seen.time > high) continue;
+          any = true;
+          unflagged |= !seen.pileup;
+        }
+        if (!any) {
+          tally.silent++;
+        } else if (unflagged) {
+          tally.clean++;
+        } else {
+          tally.flagged++;
+        }
+      }
+    }
+    return tally;
+  };
+
+  std::vector<std::vector<Seen>> link(kChannels);
   for (const LinkRecord& record : bench.singles) {
     unsigned channel = beat::local_index(record.data);
     if (channel >= static_cast<unsigned>(kChannels)) fail("single of an unknown crystal");
-    by_channel[channel].push_back(record);
+    link[channel].push_back(Seen{record.time, beat::pileup(record.data)});
+  }
+  std::vector<std::vector<Seen>> modelled(kChannels);
+  for (const dig::Single& single : bench.reference.local) {
+    modelled[single.channel].push_back(Seen{single.time, single.pileup});
   }
 
-  uint64_t pairs = 0;
-  uint64_t flagged = 0;
-  uint64_t clean = 0;
-  uint64_t silent = 0;
-  for (int channel = 0; channel < kChannels; channel++) {
-    const auto& records = by_channel[channel];
-    for (double onset : first_onsets[channel]) {
-      double expected = bench.time_at(onset + crossing_ns) + setup.time_offset;
-      uint64_t low = static_cast<uint64_t>(expected - 64 * 40);
-      uint64_t high = static_cast<uint64_t>(expected + 64 * 300);
-      bool any = false;
-      bool unflagged = false;
-      for (const LinkRecord& record : records) {
-        if (record.time < low || record.time > high) continue;
-        any = true;
-        unflagged |= !beat::pileup(record.data);
-      }
-      pairs++;
-      if (!any) {
-        silent++;
-      } else if (unflagged) {
-        clean++;
-      } else {
-        flagged++;
-      }
-    }
-  }
+  uint64_t pairs = static_cast<uint64_t>(kRounds) * kChannels;
+  Tally seen = classify(link);
+  Tally model = classify(modelled);
 
-  double share = 100.0 * static_cast<double>(flagged) / static_cast<double>(pairs);
+  double share = 100.0 * static_cast<double>(seen.flagged) / static_cast<double>(pairs);
   bool pass = share >= 99.0;
   std::string text = format(
       "pile-up D=%u E=%u: %" PRIu64 " pairs %.0f ns apart, smallest pulse %.0f keV (%.1f x threshold), flagged %.2f%% "
-      "(%" PRIu64 " unflagged, %" PRIu64 " without a single), pile-up losses %" PRIu64 " (target 99%%): %s",
+      "(%" PRIu64 " unflagged, %" PRIu64 " without a single), pile-up losses %" PRIu64 ", model of the specification "
+      "%.2f%% (target 99%%): %s",
       delay, setup.pileup_delay, pairs, separation, smallest,
-      smallest * bench.physics.counts_per_kev() / setup.threshold, share, clean, silent,
-      counts.total(FC_DIG_CHAN_CNT_PILEUP_LOSS), pass ? "pass" : "miss");
+      smallest * bench.physics.counts_per_kev() / setup.threshold, share, seen.clean, seen.silent,
+      counts.total(FC_DIG_CHAN_CNT_PILEUP_LOSS), 100.0 * static_cast<double>(model.flagged) / static_cast<double>(pairs),
+      pass ? "pass" : "miss");
   figure(text);
   if (!pass) fail("pile-up flagging target missed");
   return text;

@@ -7,14 +7,15 @@
 
 namespace {
 
-// a short pulse window keeps the sweep short, and PRE > 0 puts t - 3 ahead of the gate
+// A short pulse window keeps the sweep short. A high fraction lets the CFD find a crossing for a
+// pulse that sits on the tail of another.
 dig::Settings pair_settings() {
   dig::Settings settings;
   settings.gate = 20;
   settings.pre = 3;
   settings.inspect = 48;
   settings.cfd_delay = 2;
-  settings.cfd_fraction = 6;
+  settings.cfd_fraction = 12;
   return settings;
 }
 

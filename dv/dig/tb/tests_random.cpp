@@ -49,6 +49,14 @@ void run_segment(Bench& bench, std::mt19937_64& rng, uint64_t cycles, bool casca
   const dig::Settings settings = random_settings(rng);
   uint64_t time = (rng() & dig::kTimeMask) & ~uint64_t{0xFF};
   bench.start(settings, kChannels, time, cascade);
+
+  // a fine-time table off the identity on some seeds, written while enabled as software may
+  if (rng() % 2) {
+    std::array<int32_t, dig::kFineEntries> table;
+    for (int f = 0; f < dig::kFineEntries; f++)
+      table[f] = std::clamp(f + static_cast<int32_t>(rng() % 161) - 80, -512, 511);
+    bench.write_fine(table);
+  }
   for (int channel = 0; channel < kChannels; channel++) {
     unsigned offset = static_cast<unsigned>(rng() % 9);
     bench.pulses.baseline[channel] = static_cast<uint16_t>(196 + offset);

@@ -119,6 +119,7 @@ class TargetBench {
   void start(const Setup& chosen) {
     setup = chosen;
     h.reset();
+    h.steps(4);
     reference.reset();
 
     write(FC_DIG_CFD,

@@ -7,6 +7,7 @@ rtl/fc_fifo.sv
 rtl/fc_skid.sv
 rtl/fc_dig_time.sv
 rtl/fc_dig_channel.sv
+rtl/fc_dig_collect_node.sv
 rtl/fc_dig_collect.sv
 rtl/fc_dig_interp_div.sv
 rtl/fc_dig_interp.sv

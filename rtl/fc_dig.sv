@@ -85,6 +85,10 @@ module fc_dig
   logic                           local_ready;
   dig_single_t                    local_single;
   wmark_t                         local_wmark;
+  // verilator lint_off UNUSEDSIGNAL
+  // the sort's overflow drop reaches a counter once the register block has one
+  logic                           sort_drop;
+  // verilator lint_on UNUSEDSIGNAL
 
   // merged stream
   logic                           merged_valid;
@@ -174,7 +178,8 @@ module fc_dig
       .out_valid_o(local_valid),
       .out_ready_i(local_ready),
       .out_o      (local_single),
-      .out_wmark_o(local_wmark)
+      .out_wmark_o(local_wmark),
+      .drop_o     (sort_drop)
   );
 
   fc_dig_cascade u_cascade (

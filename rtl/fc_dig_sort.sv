@@ -1,5 +1,3 @@
-// verilator lint_off UNUSEDSIGNAL
-// the body is empty until the unit is written, so its inputs are not read yet
 module fc_dig_sort
   import fc_pkg::*;
   import fc_dig_pkg::*;
@@ -17,15 +15,134 @@ module fc_dig_sort
     output logic        out_valid_o,
     input  logic        out_ready_i,
     output dig_single_t out_o,
-    output wmark_t      out_wmark_o
+    output wmark_t      out_wmark_o,
+
+    output logic drop_o
 );
 
   `include "fc_assert.svh"
 
-  assign in_ready_o = 1'b0;
-  assign out_valid_o = 1'b0;
-  assign out_o = '0;
-  assign out_wmark_o = '0;
+  function automatic logic key_before(input time_t a_time, input logic [LocalW-1:0] a_index,
+                                      input time_t b_time, input logic [LocalW-1:0] b_index);
+    return time_before(a_time, b_time) || (a_time == b_time && a_index < b_index);
+  endfunction
+
+  dig_single_t [SortDepth-1:0] entry_q;
+  dig_single_t [SortDepth-1:0] entry_d;
+  logic        [SortDepth-1:0] valid_q;
+  logic        [SortDepth-1:0] valid_d;
+  logic        [  SortDepth:0] in_first;
+  logic                        full;
+  logic                        pop;
+  logic                        overflow;
+  logic                        insert;
+  logic                        release_q;
+  logic                        release_d;
+  wmark_t                      wmark_q;
+  wmark_t                      wmark_d;
+
+  assign full = valid_q[SortDepth-1];
+  assign pop = out_valid_o && out_ready_i;
+
+  // A full buffer whose head is not released can only be waiting for the single at its input or
+  // for one behind it, so it takes that single and drops the latest of the two instead of stalling.
+  assign overflow = full && !release_q;
+  assign in_ready_o = !full || pop || overflow;
+  assign insert = in_valid_i && in_ready_o;
+
+  // one compare per entry, a thermometer of the entries the new single goes before
+  for (genvar index = 0; index < SortDepth; index++) begin : g_compare
+    assign in_first[index] = !valid_q[index] || key_before(
+        in_i.single_time, in_i.local_index, entry_q[index].single_time, entry_q[index].local_index
+    );
+  end
+  assign in_first[SortDepth] = 1'b1;
+
+  always_comb begin
+    entry_d = entry_q;
+    valid_d = valid_q;
+    for (int unsigned index = 0; index < SortDepth; index++) begin
+      if (pop && insert) begin
+        if (!in_first[index+1]) begin
+          entry_d[index] = entry_q[index+1];
+          valid_d[index] = valid_q[index+1];
+        end else if (!in_first[index] || index == 0) begin
+          entry_d[index] = in_i;
+          valid_d[index] = 1'b1;
+        end
+      end else if (pop) begin
+        if (index == SortDepth - 1) begin
+          valid_d[index] = 1'b0;
+        end else begin
+          entry_d[index] = entry_q[index+1];
+          valid_d[index] = valid_q[index+1];
+        end
+      end else if (insert && in_first[index]) begin
+        if (index == 0 || !in_first[index-1]) begin
+          entry_d[index] = in_i;
+          valid_d[index] = 1'b1;
+        end else begin
+          entry_d[index] = entry_q[index-1];
+          valid_d[index] = valid_q[index-1];
+        end
+      end
+    end
+  end
+
+  // release against the watermark of this cycle, which a later one can only raise
+  assign release_d = valid_d[0] && in_wmark_i.valid && time_before(
+      entry_d[0].single_time, in_wmark_i.value
+  );
+
+  always_comb begin
+    wmark_d = in_wmark_i;
+    if (valid_d[0] && time_before(entry_d[0].single_time, in_wmark_i.value)) begin
+      wmark_d.value = entry_d[0].single_time;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q   <= '0;
+      release_q <= 1'b0;
+      wmark_q   <= '0;
+    end else begin
+      valid_q   <= valid_d;
+      release_q <= release_d;
+      wmark_q   <= wmark_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    entry_q <= entry_d;
+  end
+
+  assign out_valid_o = release_q;
+  assign out_o = entry_q[0];
+  assign out_wmark_o = wmark_q;
+  assign drop_o = insert && overflow;
+
+  // checks
+  for (genvar index = 0; index + 1 < SortDepth; index++) begin : g_order
+    `FC_ASSERT(sort_in_order,
+               valid_q[index+1] |-> valid_q[index] && !key_before(
+                   entry_q[index+1].single_time,
+                   entry_q[index+1].local_index,
+                   entry_q[index].single_time,
+                   entry_q[index].local_index
+               ))
+  end
+  `FC_ASSERT_HANDSHAKE(sort_in, in_valid_i, in_ready_o, in_i)
+  `FC_ASSERT_HANDSHAKE(sort_out, out_valid_o, out_ready_i, out_o)
+  `FC_ASSERT(sort_release_below_wmark, out_valid_o |-> valid_q[0])
+  `FC_ASSERT(sort_in_above_wmark, in_valid_i && in_wmark_i.valid |-> !time_before(
+                                  in_i.single_time, in_wmark_i.value))
+  `FC_ASSERT(sort_never_pop_overflow, !(pop && overflow))
+  `FC_ASSERT(sort_wmark_bounds_head, valid_q[0] && out_wmark_o.valid |-> !time_before(
+                                     entry_q[0].single_time, out_wmark_o.value))
+  `FC_COVER(sort_full, full)
+  `FC_COVER(sort_full_stall, full && in_valid_i && !in_ready_o)
+  `FC_COVER(sort_overflow, drop_o)
+  `FC_COVER(sort_pop_insert, pop && insert)
 
 endmodule
-// verilator lint_on UNUSEDSIGNAL

@@ -58,6 +58,7 @@ void Bench::reset(unsigned cycles_low) {
   events_.clear();
   next_event_ = 0;
   time_ = TimeBase();
+  time_moved_ = false;
   expected_irq_ = 0;
   model.reset();
   h.checker.check_spacing = false;
@@ -75,6 +76,7 @@ void Bench::process(const PendingCycle& pending) {
       expected_irq_ |= FC_DIG_IRQ_LOAD_REFUSED;
     } else {
       load = true;
+      time_moved_ = true;
       expected_irq_ |= FC_DIG_IRQ_LOAD_APPLIED;
     }
   }
@@ -128,6 +130,10 @@ void Bench::apply(const Event& event, uint64_t raw) {
   }
   switch (event.addr) {
     case FC_DIG_CONTROL:
+      if ((v & FC_DIG_CONTROL_ENABLE_MASK) && !s.enable && time_moved_) {
+        h.checker.restart();
+        time_moved_ = false;
+      }
       s.enable = v & FC_DIG_CONTROL_ENABLE_MASK;
       s.cascade_enable = v & FC_DIG_CONTROL_CASCADE_MASK;
       time_.enable = s.enable;
@@ -145,6 +151,7 @@ void Bench::apply(const Event& event, uint64_t raw) {
       expected_irq_ &= ~v;
       break;
     case FC_DIG_TIME_OFFSET:
+      time_moved_ = time_moved_ || s.time_offset != static_cast<int32_t>(v);
       s.time_offset = static_cast<int32_t>(v);
       break;
     case FC_DIG_CASCADE_SKEW:
@@ -301,11 +308,21 @@ std::string Bench::finish(const CheckOptions& options) {
   settle();
   set_enable(false);
   h.steps(200);
-  check_singles(options);
-  if (options.counters) {
-    Snapshot counts = snapshot();
-    check_counters(options, counts);
+  Snapshot counts;
+  if (options.counters) counts = snapshot();
+
+  // a mismatch of singles is easier to read beside the global counters
+  try {
+    check_singles(options);
+  } catch (const TestFailure& failure) {
+    std::string text = failure.what();
+    if (options.counters) {
+      text += "; global counters";
+      for (uint32_t value : counts.global) text += " " + std::to_string(value);
+    }
+    fail(text);
   }
+  if (options.counters) check_counters(options, counts);
   if (options.irq) check_irq();
   h.checker.finish(h.cycle);
   char text[160];

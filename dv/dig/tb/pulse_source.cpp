@@ -4,7 +4,7 @@
 #include <cmath>
 
 double PulseSource::shape(const Pulse& pulse, double t) {
-  if (t <= 0) return 0;
+  if (t <= 0 || t >= pulse.length) return 0;
   if (t < pulse.rise) return pulse.amplitude * t / pulse.rise;
   return pulse.amplitude * std::exp(-(t - pulse.rise) / pulse.decay);
 }

@@ -15,6 +15,8 @@ struct Pulse {
   double amplitude = 1000;
   double rise = 3;
   double decay = 10;
+  // samples after which the pulse has ended, at most 400
+  double length = 400;
 };
 
 class PulseSource : public SampleSource {

@@ -91,10 +91,11 @@ std::string test_heartbeat_spacing(const TestArgs& args) {
   if (ready > settings.heartbeat_interval + 1u)
     fail("heartbeats " + std::to_string(ready) + " cycles apart on a ready link");
 
-  // on a ready link every heartbeat leaves in the cycle after it falls due
+  // ENABLE reaches the link in the cycle after its write, where the first heartbeat falls due,
+  // and on a ready link every heartbeat leaves in the cycle after it falls due
   const unsigned interval = settings.heartbeat_interval;
   for (const LinkRecord& heartbeat : bench.link_heartbeats) {
-    if ((heartbeat.cycle - bench.enable_cycle - 1) % interval != 0)
+    if ((heartbeat.cycle - bench.enable_cycle - 2) % interval != 0)
       fail("heartbeat at cycle " + std::to_string(heartbeat.cycle) + " off the schedule from " +
            std::to_string(bench.enable_cycle));
   }

@@ -87,12 +87,9 @@ std::string test_pileup_rows(const TestArgs& args) {
     Pulse step = bench.pulse(base, 50, 0);
     step.rise = 1;
     step.decay = 1e9;
-    Pulse end = step;
-    end.cycle = base + 40;
-    end.amplitude = -50;
+    step.length = 40;
     if (kChannels > 5) {
       bench.pulses.add(5, step);
-      bench.pulses.add(5, end);
       bench.pulses.add(5, bench.pulse(base + 20, 700, phase));
     }
   }

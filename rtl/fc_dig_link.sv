@@ -73,8 +73,9 @@ module fc_dig_link
     end
   end
 
-  // Enabling restarts the link, so beats sent before it no longer bound the first heartbeat. This
-  // lets a link that was restarted after a time load take the new time at once.
+  // Enabling restarts the link, so beats sent before it no longer bound the first heartbeat, and no
+  // single leaves before that heartbeat. This lets a link restarted after a time load take the new
+  // time at once.
   logic restart;
   logic last_known;
   logic last_valid_q;
@@ -128,7 +129,7 @@ module fc_dig_link
   assign load = !tvalid_q || link_tready_i;
   assign send_heartbeat = load && in_floor_i.valid &&
       (((due || waiting_q) && enable_i) || (buffer_valid && far_ahead));
-  assign send_single = load && !send_heartbeat && buffer_valid && !far_ahead;
+  assign send_single = load && !send_heartbeat && buffer_valid && last_known && !far_ahead;
   assign buffer_pop = send_single;
 
   always_comb begin
@@ -158,6 +159,8 @@ module fc_dig_link
       waiting_q <= enable_i && (due || waiting_q) && !send_heartbeat;
       if (send_heartbeat || send_single) begin
         last_valid_q <= 1'b1;
+      end else if (restart) begin
+        last_valid_q <= 1'b0;
       end
       if (send_heartbeat) begin
         presented_q.valid <= 1'b1;
@@ -205,6 +208,7 @@ module fc_dig_link
   `FC_ASSERT_HANDSHAKE(link_beat, link_tvalid_o, link_tready_i, link_tdata_o)
   `FC_ASSERT(link_no_valid_in_reset, !rst_ni |-> !link_tvalid_o)
   `FC_ASSERT(link_one_source, !(send_heartbeat && send_single))
+  `FC_ASSERT(link_heartbeat_first, send_single |-> last_valid_q)
   `FC_ASSERT(link_in_order, link_tvalid_o && sent_valid_q |-> !beat_step[TimeW-1])
   `FC_ASSERT(link_legal_step, link_tvalid_o && sent_valid_q |-> beat_step <= MaxStep)
   `FC_ASSERT(link_buffer_above_heartbeat, buffer_valid && presented_q.valid |-> !time_before(

@@ -170,10 +170,11 @@ package fc_dig_pkg;
     DigCntDropNoReference  = 4,
     DigCntDropBackward     = 5,
     DigCntDropLate         = 6,
-    DigCntHeartbeatSent    = 7
+    DigCntHeartbeatSent    = 7,
+    DigCntSortDrop         = 8
   } dig_counter_e;
 
-  localparam int unsigned DigCounters = 8;
+  localparam int unsigned DigCounters = 9;
 
   typedef enum int unsigned {
     DigIrqLoadRefused = 0,

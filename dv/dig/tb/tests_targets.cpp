@@ -104,6 +104,12 @@ class TargetBench {
         next_change_++;
       }
       reference.cycle(time_of(cycle), driven);
+
+      // heartbeats are owed once enabled and, with the cascade on, once the upstream term is known
+      h.checker.check_spacing = reference.settings.enable && (!setup.cascade || upstream_known_);
+    };
+    h.on_cascade = [this](const CascadeRecord& record) {
+      if (reference.settings.enable && beat::kind(record.data) == beat::kHeartbeat) upstream_known_ = true;
     };
   }
 
@@ -174,6 +180,7 @@ class TargetBench {
                   static_cast<uint32_t>(time_of(now.cycle))));
     }
 
+    h.checker.restart();
     if (setup.cascade) {
       h.cascade.start(static_cast<int64_t>(time_of(h.cycle)) + h.cascade.offset - h.cascade.latency);
     }
@@ -231,6 +238,7 @@ class TargetBench {
   uint64_t sync_cycle_ = 0;
   std::vector<std::pair<uint64_t, std::function<void(dig::Model&)>>> changes_;
   size_t next_change_ = 0;
+  bool upstream_known_ = false;
 };
 
 double photopeak_or_scatter(std::mt19937_64& rng) {

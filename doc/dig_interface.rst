@@ -136,7 +136,10 @@ A ``TIME_ARM``, ``TIME_LOAD`` or ``CONTROL`` write that completes in cycle k is 
 
 A time load or a change of ``TIME_OFFSET`` moves every later time, so software changes them only
 while the digitizer is disabled and the singles of the previous run have left the link, and then
-restarts the Fuchu-CDU link, whose first beat will be a heartbeat.
+restarts the Fuchu-CDU link. The watermarks need about 20 cycles to carry the new times through the
+pipeline, so software sets ``ENABLE`` no earlier than 32 cycles after the reset release, after the
+``sync_i`` that applied a load, and after a ``TIME_OFFSET`` write. Set earlier, the first heartbeat
+waits off its schedule or carries a time of the old base.
 
 Link output
 -----------
@@ -167,8 +170,11 @@ The link keeps the Fuchu-CDU link contract.
 * Every beat is less than 2^14 LSB above the beat before it, so that the Fuchu-CDU never sees a
   forward jump.
 * While ``ENABLE`` is set, heartbeats fall due every ``HEARTBEAT`` cycles (at most 12, which is
-  48 ns). A link that starts from idle therefore begins with a heartbeat, and while the link is
-  ready consecutive heartbeats leave no more than ``HEARTBEAT`` + 1 cycles apart.
+  48 ns), and while the link is ready consecutive heartbeats leave no more than ``HEARTBEAT`` + 1
+  cycles apart.
+* Every rise of ``ENABLE`` starts a new reference. The first beat after it is a heartbeat, and that
+  heartbeat is neither raised to nor limited by the beats sent before the rise, so it may be below
+  them after a time load or a lowered ``TIME_OFFSET``. The receiving link must then be restarted.
 
 ``link_tvalid_o`` is never withdrawn and ``link_tdata_o`` is held while a beat waits for
 ``link_tready_i``.
@@ -185,9 +191,11 @@ while another waits is merged with it and nothing is queued behind a stalled lin
 A heartbeat takes its time when it is first presented and holds it while it waits. The time is the
 lowest time the digitizer can still send: the minimum of the oldest single in the 8-entry output
 buffer and the merge floor (see :doc:`dig_processing`, section Merge), raised to the time of the
-last beat sent if it is lower, and limited to that time plus 2^14 - 1. While the merge
-floor is unknown (the cascade is enabled and its term has not started) no heartbeat is presented
-and the due heartbeat waits.
+last beat sent if it is lower, and limited to that time plus 2^14 - 1, where only beats sent since
+``ENABLE`` last rose count. While the merge floor is unknown, no heartbeat is presented and the due
+heartbeat waits. The floor is unknown after reset until the watermarks have passed the pipeline, in
+the cycle in which the cascade input becomes active, and while the cascade's term has not started.
+No single is sent after a rise of ``ENABLE`` before its first heartbeat.
 
 When the oldest buffered single is 2^14 LSB or more above the last beat sent, the link presents a
 heartbeat in its place, outside the schedule, and repeats this until the single can follow. This
@@ -201,7 +209,8 @@ Cascade input
 
 The cascade input is active while both ``ENABLE`` and ``CASCADE_ENABLE`` are set. While it is not
 active it accepts every beat and discards it without counting. While it is active,
-``casc_tready_o`` is low only while its 16-entry FIFO is full.
+``casc_tready_o`` is low only while the singles in its 16-entry FIFO and the beat being checked
+fill the 16 entries.
 
 The input keeps the upstream time P, which is invalid until the first heartbeat after the input
 becomes active and is cleared whenever it stops being active. Every accepted beat is counted by
@@ -243,8 +252,10 @@ single that is not held back by another one. I is ``INSPECT`` in samples.
      - latency in cycles
    * - channel, from the last sample of a record to the record in its queue
      - 3
-   * - collect tree, from queue to interpolation, and its watermark
+   * - collect tree, from queue to interpolation
      - 4
+   * - collect tree watermark
+     - 6
    * - interpolation, record and watermark
      - 12
    * - sort, from the watermark that releases the head to the head offered
@@ -261,12 +272,12 @@ pulses with crossings up to sample m + 3, and therefore triggers up to sample m 
 sample m + 6 + I. With the latencies above, the single is presented on the link of a digitizer with
 its cascade input inactive by cycle
 
-   m + I + 31,
+   m + I + 33,
 
 and on the link of the k-th digitizer of a chain (the first one having its cascade input inactive) by
 cycle
 
-   m + I + 31 + 16 (k - 1).
+   m + I + 33 + 16 (k - 1).
 
 Each further digitizer adds 12 cycles of heartbeat interval, one cycle for a beat that is being
 presented when the heartbeat falls due, and 3 cycles from the upstream heartbeat to the merge.
@@ -275,9 +286,9 @@ the bound covers the singles of every digitizer in the chain. The bound holds wh
 ready. Every record that leaves the collect tree ahead of the single, every beat sent ahead of it
 and every cycle with ``link_tready_i`` low adds one cycle.
 
-With the largest ``INSPECT`` of 127 a chain of 16 digitizers presents every single within 398
-cycles (1.592 us) of its crossing sample. The upstream term of the k-th digitizer then trails module
-time by at most (I + 44 + 16 (k - 2)) x 256 LSB, which the default ``CASCADE_SKEW`` of 128,000 LSB
+With the largest ``INSPECT`` of 127 a chain of 16 digitizers presents every single within 400
+cycles (1.600 us) of its crossing sample. The upstream term of the k-th digitizer then trails module
+time by at most (I + 46 + 16 (k - 2)) x 256 LSB, which the default ``CASCADE_SKEW`` of 128,000 LSB
 covers for every chain of up to 16 digitizers.
 
 Configuration registers
@@ -409,7 +420,7 @@ value that it would leave.
      - ``COUNT[i]``
      - RO
      - 0
-     - snapshot of global counter i (i from 0 to 7)
+     - snapshot of global counter i (i from 0 to 8)
 
 .. list-table:: Channel registers, channel n at 0x400 + 16n
    :header-rows: 1
@@ -517,6 +528,8 @@ causes them, so tests take a snapshot once the pipeline is quiet.
      - cascade singles dropped as late
    * - 7
      - heartbeats sent on the link (accepted)
+   * - 8
+     - singles dropped by a full sort buffer
 
 .. list-table:: Channel counters
    :header-rows: 1
@@ -559,7 +572,7 @@ A set and a write-one-to-clear in the same cycle leave the bit set. ``irq_o`` is
      - an armed load was applied
    * - 2
      - queue loss
-     - a record of any channel found its queue full
+     - a record of any channel found its queue full, or the sort buffer dropped a single
    * - 3
      - cascade drop
      - a cascade beat was dropped for any reason
@@ -569,6 +582,7 @@ Software sequence
 
 After reset, software writes the global settings, loads the fine-time table (see
 :doc:`dig_processing`, section Fine-time table), sets each channel's threshold, baseline, crystal
-index and enable, and arms a time load. After the common ``sync_i`` it sets ``ENABLE``, and
+index and enable, and arms a time load. At least 32 cycles after the common ``sync_i`` it sets
+``ENABLE``, and
 ``CASCADE_ENABLE`` on every digitizer that has an upstream neighbour. To end a run it clears
 ``ENABLE`` and waits for the link to go quiet.

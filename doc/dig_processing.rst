@@ -61,10 +61,21 @@ The constant-fraction signal is the 18-bit signed
    c[n] = 16 s[n - D] - F s[n]
 
 with D and F from ``CFD``. The pile-up differentiator is the 14-bit signed p[n] = s[n] - s[n - E].
-Sample n is above the pile-up threshold when p[n] >= ``PILEUP`` threshold, and a pile-up edge is
-at sample n when the channel is active, sample n is above the threshold and sample n - 1 was not.
-The differentiator has its own short delay E, because with the CFD delay it would stay above its
-threshold for D samples after every edge and hide a second pulse.
+It has its own short delay E, because with the CFD delay it would stay high for D samples after
+every edge and hide a second pulse.
+
+A pile-up edge is a rise of p by at least the ``PILEUP`` threshold above the lowest value it has
+reached since it last peaked, so that a second pulse is seen while p is still high from the first
+one or on its falling tail. The detector keeps a 14-bit signed reference level v and a phase, rising
+or falling. For each sample n:
+
+* While the channel is not active, the detector is falling and v[n] = p[n].
+* Falling, a pile-up edge is at sample n when the 15-bit signed p[n] - v[n - 1] >= ``PILEUP``. The
+  detector then turns rising with v[n] = p[n]. Without an edge, v[n] = min(v[n - 1], p[n]).
+* Rising, v[n] = p[n]. The detector turns falling at the first sample with p[n] < p[n - 1], and no
+  edge can be at that sample.
+
+After reset the detector is falling with v = 0.
 
 Pulses
 ~~~~~~
@@ -211,10 +222,15 @@ Sort
 
 The sort buffer holds up to 32 singles in order of time, then local crystal index. Its head is
 released when its time is strictly before the watermark W that reaches the sort, so a single with an
-equal time and a lower index can still arrive and precede it. When the buffer is full it stops the
-collect tree, the channel queues fill, and further records are lost as queue losses. Order is kept
-and nothing deadlocks, because W rises as the channels drain or time passes. The sort's own watermark
-toward the merge is the minimum of W and its head's time.
+equal time and a lower index can still arrive and precede it. The release decision is registered,
+so a head leaves when it is before the W of the previous cycle. The sort's own watermark toward the
+merge is the minimum of W and its head's time.
+
+A full buffer whose head has been released but is held by the merge or the link stops the collect
+tree. The channel queues then fill, and further records are lost as queue losses. A full buffer whose
+head is not released cannot wait, because the single that holds W down may be the one at its input,
+and nothing would move again. In that case the buffer takes the single at its input in order and
+drops the latest of the 33, which may be the new one. The drop is counted in ``COUNT[8]``.
 
 Merge
 ~~~~~

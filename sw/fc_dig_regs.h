@@ -111,7 +111,8 @@ enum fc_dig_counter {
     FC_DIG_CNT_DROP_BACKWARD = 5,
     FC_DIG_CNT_DROP_LATE = 6,
     FC_DIG_CNT_HEARTBEATS_SENT = 7,
-    FC_DIG_NUM_COUNTERS = 8
+    FC_DIG_CNT_SORT_DROP = 8,
+    FC_DIG_NUM_COUNTERS = 9
 };
 
 /* channel registers */

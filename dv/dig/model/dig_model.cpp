@@ -33,7 +33,9 @@ void Channel::reset() {
   accumulator_ = 0;
   baseline_ = 0;
   armed_ = true;
-  above_ = false;
+  rising_ = false;
+  level_ = 0;
+  previous_p_ = 0;
   busy_ = false;
   counts.fill(0);
 }
@@ -110,10 +112,21 @@ void Channel::step(unsigned sample, uint64_t time, bool active, const Settings& 
   time_[n % kHistory] = time;
   int32_t c = 16 * signal(n - settings.cfd_delay) - static_cast<int32_t>(settings.cfd_fraction) * s;
   cfd_[n % kHistory] = c;
+  // pile-up edge: a rise of p by the threshold above its lowest value since it last peaked
   int32_t p = s - signal(n - settings.pileup_delay);
-  bool above = p >= static_cast<int32_t>(settings.pileup_threshold);
-  bool edge = active && above && !above_;
-  above_ = above;
+  bool edge = false;
+  if (!active) {
+    rising_ = false;
+    level_ = p;
+  } else if (!rising_) {
+    edge = p - level_ >= static_cast<int32_t>(settings.pileup_threshold);
+    rising_ = edge;
+    level_ = edge ? p : std::min(level_, p);
+  } else {
+    rising_ = p >= previous_p_;
+    level_ = p;
+  }
+  previous_p_ = p;
 
   bool fires = active && armed_before && s >= threshold;
 

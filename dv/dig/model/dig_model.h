@@ -95,6 +95,7 @@ enum GlobalCount {
   kDropBackward,
   kDropLate,
   kHeartbeatSent,
+  kSortDrop,
   kGlobalCounts
 };
 
@@ -143,7 +144,10 @@ class Channel {
   uint32_t accumulator_ = 0;
   unsigned baseline_ = 0;
   bool armed_ = true;
-  bool above_ = false;
+  // pile-up detector: phase, reference level and the previous p
+  bool rising_ = false;
+  int32_t level_ = 0;
+  int32_t previous_p_ = 0;
   bool busy_ = false;
   Pulse pulse_;
   const Settings* settings_ = nullptr;

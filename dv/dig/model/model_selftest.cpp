@@ -102,9 +102,23 @@ std::vector<int> with_pulse(const std::vector<int>& pulse, size_t before = 20) {
   return signal;
 }
 
-const std::vector<int> kPulse = {100, 300, 500, 400, 300, 200, 100, 50};
+// The decay falls 60 a sample, so p recovers by less than the pile-up threshold of 64 after its
+// lowest value and the tail makes no edge.
+std::vector<int> decay_from(int peak) {
+  std::vector<int> values;
+  for (int v = peak - 60; v > 0; v -= 60) values.push_back(v);
+  return values;
+}
 
-// c = 16 s[n-2] - 8 s[n] is -2400 at sample 22 and 1600 at 23, so m = 23 and f = 153
+std::vector<int> join(std::vector<int> a, const std::vector<int>& b) {
+  a.insert(a.end(), b.begin(), b.end());
+  return a;
+}
+
+const std::vector<int> kPulse = join({100, 300, 500}, decay_from(500));
+
+// c = 16 s[n-2] - 8 s[n] is -2400 at sample 22 and 1280 at 23, so m = 23 and
+// f = floor(256 * 2400 / 3680) = 166; the gate sums 2740, which ESHIFT 4 takes to 171
 void test_single_pulse() {
   Model model = channel_model();
   feed(model, with_pulse(kPulse));
@@ -112,24 +126,25 @@ void test_single_pulse() {
   if (model.local.empty()) return;
   const Record& record = model.records[0];
   EXPECT_EQ(record.cfd_before, -2400);
-  EXPECT_EQ(record.cfd_after, 1600);
-  EXPECT_EQ(record.energy_sum, 1950);
+  EXPECT_EQ(record.cfd_after, 1280);
+  EXPECT_EQ(record.energy_sum, 2740);
   EXPECT_EQ(record.sample_time, kBase + 256 * 22);
   const Single& single = model.local[0];
-  EXPECT_EQ(single.time, kBase + 256 * 22 + 153);
-  EXPECT_EQ(single.energy, 121);
+  EXPECT_EQ(single.time, kBase + 256 * 22 + 166);
+  EXPECT_EQ(single.energy, 171);
   EXPECT_EQ(single.local, 77);
   EXPECT_EQ(single.pileup, false);
   EXPECT_EQ(model.units[0].counts[kTriggers], 1);
   EXPECT_EQ(model.units[0].counts[kSent], 1);
   EXPECT_EQ(model.units[0].counts[kFlagged], 0);
+  EXPECT_EQ(model.units[0].counts[kPileupLoss], 0);
 }
 
-// offset and table: T(22) + 1000 + FINE[153]
+// offset and table: T(22) - 1000 + FINE[166]
 void test_offset_and_table() {
   Model model = channel_model();
   model.settings.time_offset = -1000;
-  model.fine[153] = -300;
+  model.fine[166] = -300;
   feed(model, with_pulse(kPulse));
   EXPECT_EQ(model.local.size(), 1);
   if (!model.local.empty()) EXPECT_EQ(model.local[0].time, kBase + 256 * 22 - 1000 - 300);
@@ -169,25 +184,29 @@ void test_tail() {
   EXPECT_EQ(model.units[0].counts[kFlagged], 1);
 }
 
-// second edge 5 samples after the trigger, inside the gate
+// p falls to -100 and rises to 300 five samples after the trigger, inside the gate
 void test_pileup_in_gate() {
   Model model = channel_model();
-  std::vector<int> signal = with_pulse({100, 300, 500, 400, 300, 600, 900, 700, 500, 300, 100});
-  feed(model, signal);
+  feed(model, with_pulse(join({100, 300, 500, 400, 300, 600, 900}, decay_from(900))));
   EXPECT_EQ(model.local.size(), 1);
   if (!model.local.empty()) EXPECT_EQ(model.local[0].pileup, true);
   EXPECT_EQ(model.units[0].counts[kPileupLoss], 1);
   EXPECT_EQ(model.units[0].counts[kTriggers], 1);
 }
 
-// second pulse at t + 35, after the gate end g = t + 29 and before t + 64, while the first
-// pulse's tail still holds the trigger disarmed
-void test_pileup_after_gate() {
-  Model model = channel_model();
-  std::vector<int> signal = with_pulse(kPulse);
+// The first pulse ends on a level of 55, which holds the trigger disarmed. The second rises from
+// it at t + 35, after the gate end g = t + 29 and before t + 64, where p - v = 45 + 60 is an edge.
+// Its crossing is at 58 as for the first one at 23.
+std::vector<int> pair_after_gate() {
+  std::vector<int> signal = with_pulse({100, 300, 500, 440, 380, 320, 260, 200, 140, 80});
   signal.resize(20 + 35, 55);
   signal.insert(signal.end(), kPulse.begin(), kPulse.end());
-  feed(model, signal);
+  return signal;
+}
+
+void test_pileup_after_gate() {
+  Model model = channel_model();
+  feed(model, pair_after_gate());
   EXPECT_EQ(model.local.size(), 2);
   EXPECT_EQ(model.units[0].counts[kTriggers], 2);
   EXPECT_EQ(model.units[0].counts[kFlagged], 2);
@@ -195,18 +214,40 @@ void test_pileup_after_gate() {
   if (model.local.size() == 2) {
     EXPECT_EQ(model.local[0].pileup, true);
     EXPECT_EQ(model.local[1].pileup, true);
+    EXPECT_EQ(model.records[0].sample_time, kBase + 256 * 22);
     EXPECT_EQ(model.records[1].sample_time, kBase + 256 * (20 + 35 + 2));
   }
+}
+
+// p = 100, 200, 200, 150, 120, 100, 180: the second rise starts from 100 while p is still far
+// above the threshold of 64, and is an edge 6 samples after the trigger
+void test_pileup_valley() {
+  Model model = channel_model();
+  feed(model, with_pulse(join({100, 300, 500, 650, 770, 870, 1050}, decay_from(1050))));
+  EXPECT_EQ(model.local.size(), 1);
+  if (!model.local.empty()) EXPECT_EQ(model.local[0].pileup, true);
+  EXPECT_EQ(model.units[0].counts[kPileupLoss], 1);
+
+  // a rise of 40 from the same valley stays below the threshold
+  Model quiet = channel_model();
+  feed(quiet, with_pulse(join({100, 300, 500, 650, 770, 870, 1010}, decay_from(1010))));
+  EXPECT_EQ(quiet.units[0].counts[kPileupLoss], 0);
+  EXPECT_EQ(quiet.units[0].counts[kFlagged], 0);
+}
+
+// a plain exponential return of p to zero is itself a rise from the valley
+void test_pileup_recovery() {
+  Model model = channel_model();
+  feed(model, with_pulse({100, 300, 500, 400, 300, 200, 100, 50}));
+  EXPECT_EQ(model.units[0].counts[kPileupLoss], 1);
+  EXPECT_EQ(model.units[0].counts[kFlagged], 1);
 }
 
 // the same pair in reject mode leaves nothing but the counts
 void test_reject() {
   Model model = channel_model();
   model.settings.pileup_reject = true;
-  std::vector<int> signal = with_pulse(kPulse);
-  signal.resize(20 + 35, 55);
-  signal.insert(signal.end(), kPulse.begin(), kPulse.end());
-  feed(model, signal);
+  feed(model, pair_after_gate());
   EXPECT_EQ(model.local.size(), 0);
   EXPECT_EQ(model.units[0].counts[kFlagged], 2);
   EXPECT_EQ(model.units[0].counts[kSent], 0);
@@ -244,6 +285,8 @@ int main() {
   test_tail();
   test_pileup_in_gate();
   test_pileup_after_gate();
+  test_pileup_valley();
+  test_pileup_recovery();
   test_reject();
   test_saturation();
   test_tracked_baseline();

@@ -58,11 +58,11 @@ void Bench::reset(unsigned cycles_low) {
   events_.clear();
   next_event_ = 0;
   time_ = TimeBase();
-  time_moved_ = false;
   expected_irq_ = 0;
   model.reset();
   h.checker.check_spacing = false;
   h.reset(cycles_low);
+  enable_earliest_ = h.release_cycle + 2 + 32;
 }
 
 void Bench::process(const PendingCycle& pending) {
@@ -76,7 +76,7 @@ void Bench::process(const PendingCycle& pending) {
       expected_irq_ |= FC_DIG_IRQ_LOAD_REFUSED;
     } else {
       load = true;
-      time_moved_ = true;
+      enable_earliest_ = std::max(enable_earliest_, pending.cycle + 32);
       expected_irq_ |= FC_DIG_IRQ_LOAD_APPLIED;
     }
   }
@@ -130,10 +130,8 @@ void Bench::apply(const Event& event, uint64_t raw) {
   }
   switch (event.addr) {
     case FC_DIG_CONTROL:
-      if ((v & FC_DIG_CONTROL_ENABLE_MASK) && !s.enable && time_moved_) {
-        h.checker.restart();
-        time_moved_ = false;
-      }
+      // every rise of ENABLE starts a new reference on the link
+      if ((v & FC_DIG_CONTROL_ENABLE_MASK) && !s.enable) h.checker.restart();
       s.enable = v & FC_DIG_CONTROL_ENABLE_MASK;
       s.cascade_enable = v & FC_DIG_CONTROL_CASCADE_MASK;
       time_.enable = s.enable;
@@ -151,7 +149,6 @@ void Bench::apply(const Event& event, uint64_t raw) {
       expected_irq_ &= ~v;
       break;
     case FC_DIG_TIME_OFFSET:
-      time_moved_ = time_moved_ || s.time_offset != static_cast<int32_t>(v);
       s.time_offset = static_cast<int32_t>(v);
       break;
     case FC_DIG_CASCADE_SKEW:
@@ -186,6 +183,10 @@ void Bench::apply(const Event& event, uint64_t raw) {
 }
 
 ApbResult Bench::write(uint16_t addr, uint32_t value) {
+  // software waits for the watermarks to follow a new time base before it enables
+  if (addr == FC_DIG_CONTROL && (value & FC_DIG_CONTROL_ENABLE_MASK) && !model.settings.enable) {
+    while (h.cycle + 1 < enable_earliest_) h.step();
+  }
   ApbResult result = apb.transfer(true, addr, value);
   if (result.error) {
     char text[80];
@@ -194,6 +195,7 @@ ApbResult Bench::write(uint16_t addr, uint32_t value) {
   }
   if (addr == FC_DIG_CONTROL && (value & FC_DIG_CONTROL_ENABLE_MASK) && !model.settings.enable)
     enable_cycle = result.cycle;
+  if (addr == FC_DIG_TIME_OFFSET) enable_earliest_ = std::max(enable_earliest_, result.cycle + 32);
   events_.push_back(Event{result.cycle, addr, value});
   return result;
 }
@@ -393,27 +395,35 @@ void Bench::check_singles(const CheckOptions& options) {
     lose(j);
   }
 
-  // records missing from the link were queue losses, which the model had counted as sent
-  for (int channel = 0; channel < kChannels; channel++) {
-    model.units[channel].counts[dig::kQueueLoss] = missing[channel];
-    model.units[channel].counts[dig::kSent] -= missing[channel];
-  }
+  missing_ = missing;
 }
 
+// Records missing from the link were lost to a full queue or dropped by a full sort buffer. The
+// channel counters say which channel lost how many to its queue, and COUNT[8] covers the rest.
 void Bench::check_counters(const CheckOptions& options, const Snapshot& snapshot) {
-  (void)options;
   static const char* kChannelNames[] = {"triggers", "sent", "flagged", "pile-up losses",
                                         "queue losses", "no-crossing", "saturated"};
   static const char* kGlobalNames[] = {"cascade singles", "cascade heartbeats",
                                        "cascade reserved", "dropped reserved",
                                        "dropped without reference", "dropped backward",
-                                       "dropped late", "heartbeats sent"};
+                                       "dropped late", "heartbeats sent", "sort drops"};
+  uint64_t queue_losses = 0;
+  uint64_t missing_total = 0;
   for (int n = 0; n < kChannels; n++) {
+    dig::ChannelCounts want = model.units[n].counts;
+    uint64_t missing = missing_.empty() ? 0 : missing_[n];
+    uint64_t lost = snapshot.channel[n][dig::kQueueLoss];
+    if (options.queue_losses && lost <= missing) {
+      want[dig::kQueueLoss] = lost;
+      want[dig::kSent] -= lost;
+    }
+    queue_losses += lost;
+    missing_total += missing;
     for (int j = 0; j < dig::kChannelCounts; j++) {
-      uint64_t want = model.units[n].counts[j];
-      if (snapshot.channel[n][j] != static_cast<uint32_t>(want)) {
+      if (snapshot.channel[n][j] != static_cast<uint32_t>(want[j])) {
         fail("channel " + std::to_string(n) + " counter " + kChannelNames[j] + " reads " +
-             std::to_string(snapshot.channel[n][j]) + ", model " + std::to_string(want));
+             std::to_string(snapshot.channel[n][j]) + ", model " + std::to_string(want[j]) +
+             " with " + std::to_string(missing) + " singles missing");
       }
     }
   }
@@ -421,6 +431,7 @@ void Bench::check_counters(const CheckOptions& options, const Snapshot& snapshot
   // late drops of upstream singles near the floor depend on cycle timing
   std::array<uint64_t, dig::kGlobalCounts> want = model.global;
   want[dig::kHeartbeatSent] = link_heartbeats.size();
+  want[dig::kSortDrop] = missing_total - queue_losses;
   uint64_t optional_dropped = 0;
   for (const dig::Single& single : model.upstream) {
     if (!single.optional) continue;
@@ -436,9 +447,7 @@ void Bench::check_counters(const CheckOptions& options, const Snapshot& snapshot
            std::to_string(snapshot.global[i]) + ", model " + std::to_string(want[i]));
     }
   }
-  for (int n = 0; n < kChannels; n++) {
-    if (snapshot.channel[n][dig::kQueueLoss]) expected_irq_ |= FC_DIG_IRQ_QUEUE_LOSS;
-  }
+  if (queue_losses || want[dig::kSortDrop]) expected_irq_ |= FC_DIG_IRQ_QUEUE_LOSS;
   for (int i = dig::kDropReserved; i <= dig::kDropLate; i++) {
     if (want[i]) expected_irq_ |= FC_DIG_IRQ_CASCADE_DROP;
   }

@@ -124,9 +124,9 @@ class Bench {
   std::vector<PendingCycle> pending_;
   std::vector<Event> events_;
   size_t next_event_ = 0;
-  // a time load or TIME_OFFSET change since the last enable, after which software restarts
-  // the receiving link
-  bool time_moved_ = false;
+  // ENABLE may rise only 32 cycles after reset release, an applied load or a TIME_OFFSET write
+  uint64_t enable_earliest_ = 0;
+  std::vector<uint64_t> missing_;
   std::vector<std::pair<uint64_t, uint64_t>> times_;
   uint64_t cascade_start_ = 0;
   uint32_t expected_irq_ = 0;

@@ -75,6 +75,14 @@ std::string test_reset_access(const TestArgs& args) {
   bench.write_refused(FC_DIG_ID, 0);
   bench.write_refused(FC_DIG_BUILD, 0);
 
+  // strobes, and a strobed write checked on the value it would leave
+  if (bench.apb.transfer(true, FC_DIG_HYSTERESIS, 0xABC, 0x2).error) fail("strobed write refused");
+  expect_read(bench, FC_DIG_HYSTERESIS, 0xA10, "strobed HYSTERESIS");
+  bench.apb.write(FC_DIG_HYSTERESIS, FC_DIG_HYSTERESIS_RESET);
+  if (!bench.apb.transfer(true, FC_DIG_PULSE, 0, 0x4).error)
+    fail("PULSE write leaving INSPECT below GATE was not refused");
+  expect_read(bench, FC_DIG_PULSE, FC_DIG_PULSE_RESET, "PULSE after a refused strobed write");
+
   // traffic, then a reset in the middle of it
   std::mt19937_64 rng(args.seed);
   dig::Settings settings;

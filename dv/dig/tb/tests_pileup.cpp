@@ -77,11 +77,14 @@ std::string test_pileup_rows(const TestArgs& args) {
     uint64_t base = origin + round * 400;
     double phase = 0.25 * round;
     for (int row = 0; row < 5; row++) {
-      // a slow decay keeps the first pulse's tail above the re-arm level for a while
+      // A slow decay keeps the first pulse's tail above the re-arm level for a while. It also
+      // keeps the recovery of p after each peak below PILEUP, which would otherwise be an edge.
       Pulse first = bench.pulse(base, 1500, phase);
       first.decay = 30;
+      Pulse second = bench.pulse(base + seps[row], 900, 1 - phase);
+      second.decay = 30;
       bench.pulses.add(row, first);
-      bench.pulses.add(row, bench.pulse(base + seps[row], 900, 1 - phase));
+      bench.pulses.add(row, second);
     }
     // a step below threshold, then a pulse on it
     Pulse step = bench.pulse(base, 50, 0);

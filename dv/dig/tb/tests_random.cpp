@@ -78,7 +78,7 @@ void run_segment(Bench& bench, std::mt19937_64& rng, uint64_t cycles, bool casca
 std::string test_random_mix(const TestArgs& args) {
   Bench bench(args.seed);
   std::mt19937_64 rng(args.seed * 7919 + 1);
-  const uint64_t cycles = kChannels >= 64 ? 2500 : 5000;
+  const uint64_t cycles = kChannels >= 64 ? 8000 : 20000;
 
   run_segment(bench, rng, cycles, true);
   bench.run(cycles / 3 + rng() % (cycles / 3));

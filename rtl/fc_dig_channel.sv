@@ -35,6 +35,7 @@ module fc_dig_channel
   localparam int unsigned SatDepth = MaxPre + 1;
   localparam int unsigned LookbackDepth = CfdLookback + 1;
   localparam int unsigned LevelW = SignalW + 1;
+  localparam int unsigned RiseW = PileupW + 1;
   localparam int unsigned DiffW = BaselineAccW + 1;
   localparam int unsigned PulseAgeW = InspectW;
   localparam int unsigned BackW = 3;
@@ -66,8 +67,12 @@ module fc_dig_channel
   signal_t      [     SignalDepth-1:0] signal_q;
   level_t                              rearm_level;
   logic signed  [         PileupW-1:0] pileup_diff;
-  logic                                above;
-  logic                                above_q;
+  logic signed  [         PileupW-1:0] pileup_q;
+  logic signed  [         PileupW-1:0] level_q;
+  logic signed  [           RiseW-1:0] climb;
+  logic signed  [           RiseW-1:0] pileup_limit;
+  level_t                              threshold_level;
+  logic                                rising_q;
   logic                                fire;
   logic                                edge_seen;
   logic                                on_tail;
@@ -153,16 +158,14 @@ module fc_dig_channel
   assign signal = $signed({1'b0, sample_q}) - $signed({1'b0, base});
 
   // trigger, re-arm and pile-up edge
-  assign rearm_level = $signed(
-      {2'b00, chan_cfg_i.threshold}
-  ) - $signed(
-      {2'b00, pulse_cfg_i.hysteresis}
-  );
+  assign threshold_level = level_t'({1'b0, chan_cfg_i.threshold});
+  assign rearm_level = threshold_level - level_t'({1'b0, pulse_cfg_i.hysteresis});
   assign fire = active && armed_q && (signal >= $signed({1'b0, chan_cfg_i.threshold}));
   assign pileup_diff = (pulse_cfg_i.pileup_delay == PileupDelayW'(2)) ? signal - signal_q[1] :
       signal - signal_q[0];
-  assign above = pileup_diff >= $signed({2'b00, pulse_cfg_i.pileup_threshold});
-  assign edge_seen = active && above && !above_q;
+  assign climb = RiseW'(pileup_diff) - RiseW'(level_q);
+  assign pileup_limit = RiseW'({1'b0, pulse_cfg_i.pileup_threshold});
+  assign edge_seen = active && !rising_q && (climb >= pileup_limit);
   assign on_tail = level_t'(signal_q[TailLookback-1]) >= rearm_level;
 
   // pulse rules in order: expiry, start, gate edge, tail edge
@@ -223,7 +226,7 @@ module fc_dig_channel
       base_q <= '0;
       signal_q <= '0;
       full_scale_q <= '0;
-      above_q <= 1'b0;
+      pileup_q <= '0;
       armed_q <= 1'b1;
       state_q <= ChanIdle;
       age_q <= '0;
@@ -239,7 +242,7 @@ module fc_dig_channel
       base_q <= base;
       signal_q <= {signal_q[SignalDepth-2:0], signal};
       full_scale_q <= {full_scale_q[SatDepth-2:0], sample_q == FullScale};
-      above_q <= above;
+      pileup_q <= pileup_diff;
       if (!active) begin
         armed_q <= 1'b1;
       end else if (fire) begin
@@ -256,6 +259,25 @@ module fc_dig_channel
       end else if (loss) begin
         flag_q <= 1'b1;
       end
+    end
+  end
+
+  // pile-up detector, rising after an edge until p falls, then tracking the lowest p
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      level_q  <= '0;
+      rising_q <= 1'b0;
+    end else if (!active) begin
+      level_q  <= pileup_diff;
+      rising_q <= 1'b0;
+    end else if (rising_q) begin
+      level_q  <= pileup_diff;
+      rising_q <= pileup_diff >= pileup_q;
+    end else if (edge_seen) begin
+      level_q  <= pileup_diff;
+      rising_q <= 1'b1;
+    end else if (pileup_diff < level_q) begin
+      level_q <= pileup_diff;
     end
   end
 

@@ -86,10 +86,20 @@ class ChannelModel {
     s_.push_back(sn);
     c_.push_back(16 * at(s_, n - cfg.delay) - cfg.fraction * sn);
     const int pileup = sn - at(s_, n - cfg.pileup_delay);
-    const bool above = pileup >= cfg.pileup_threshold;
-    const bool above_before = n > 0 && above_.back();
-    above_.push_back(above);
-    const bool edge = active && above && !above_before;
+    const bool edge = active && !rising_ && pileup - level_ >= cfg.pileup_threshold;
+    if (!active) {
+      rising_ = false;
+      level_ = pileup;
+    } else if (rising_) {
+      rising_ = pileup >= last_pileup_;
+      level_ = pileup;
+    } else if (edge) {
+      rising_ = true;
+      level_ = pileup;
+    } else {
+      level_ = std::min(level_, pileup);
+    }
+    last_pileup_ = pileup;
     const bool fire = active && armed_ && sn >= cfg.threshold;
     const int rearm = cfg.threshold - cfg.hysteresis;
     const bool idle = !in_pulse_;
@@ -139,7 +149,9 @@ class ChannelModel {
  private:
   std::vector<int> x_, s_;
   std::vector<int64_t> c_;
-  std::vector<bool> above_;
+  bool rising_ = false;
+  int level_ = 0;
+  int last_pileup_ = 0;
   int64_t accum_ = 0;
   bool armed_ = true;
   bool in_pulse_ = false;

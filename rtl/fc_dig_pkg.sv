@@ -1,5 +1,3 @@
-// verilator lint_off UNUSEDPARAM
-// some constants are read only by units whose bodies are not written yet
 package fc_dig_pkg;
 
   import fc_pkg::*;
@@ -186,4 +184,3 @@ package fc_dig_pkg;
   localparam int unsigned DigIrqs = 4;
 
 endpackage
-// verilator lint_on UNUSEDPARAM

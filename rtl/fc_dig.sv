@@ -85,10 +85,7 @@ module fc_dig
   logic                           local_ready;
   dig_single_t                    local_single;
   wmark_t                         local_wmark;
-  // verilator lint_off UNUSEDSIGNAL
-  // the sort's overflow drop reaches a counter once the register block has one
   logic                           sort_drop;
-  // verilator lint_on UNUSEDSIGNAL
 
   // merged stream
   logic                           merged_valid;
@@ -248,6 +245,7 @@ module fc_dig
       .chan_count_i     (chan_count),
       .casc_count_i     (casc_count),
       .heartbeat_sent_i (heartbeat_sent),
+      .sort_drop_i      (sort_drop),
       .irq_o            (irq_o)
   );
 

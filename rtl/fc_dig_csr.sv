@@ -45,6 +45,7 @@ module fc_dig_csr
     input chan_count_t [Channels-1:0] chan_count_i,
     input casc_count_t                casc_count_i,
     input logic                       heartbeat_sent_i,
+    input logic                       sort_drop_i,
 
     output logic irq_o
 );
@@ -126,7 +127,8 @@ module fc_dig_csr
       10'h070: return RegIrqStatus;
       10'h074: return RegIrqEnable;
       10'h078: return RegIrqRaw;
-      10'h080, 10'h084, 10'h088, 10'h08C, 10'h090, 10'h094, 10'h098, 10'h09C: return RegCount;
+      10'h080, 10'h084, 10'h088, 10'h08C, 10'h090, 10'h094, 10'h098, 10'h09C, 10'h0A0:
+      return RegCount;
       default: return RegUnmapped;
     endcase
   endfunction
@@ -268,7 +270,7 @@ module fc_dig_csr
       RegIrqStatus: decode_data = 32'(irq_raw & irq_enable_q);
       RegIrqEnable: decode_data = 32'(irq_enable_q);
       RegIrqRaw: decode_data = 32'(irq_raw);
-      RegCount: decode_data = global_snap_q[apb_paddr_i[4:2]];
+      RegCount: decode_data = global_snap_q[apb_paddr_i[5:2]];
       RegThreshold: decode_data = 32'(threshold_q[channel]);
       RegBaseline: decode_data = 32'(baseline_q[channel]);
       RegBaselineNow: decode_data = 32'(baseline_i[channel]);
@@ -517,6 +519,7 @@ module fc_dig_csr
       global_event_q[DigCntDropBackward] <= casc_count_i.drop_backward;
       global_event_q[DigCntDropLate] <= casc_count_i.drop_late;
       global_event_q[DigCntHeartbeatSent] <= heartbeat_sent_i;
+      global_event_q[DigCntSortDrop] <= sort_drop_i;
       for (int unsigned index = 0; index < DigCounters; index++) begin
         global_count_q[index] <= global_count_q[index] + StatW'(global_event_q[index]);
       end
@@ -556,7 +559,7 @@ module fc_dig_csr
     irq_set = '0;
     irq_set[DigIrqLoadRefused] = time_status_i.refused;
     irq_set[DigIrqLoadApplied] = time_status_i.applied;
-    irq_set[DigIrqQueueLoss] = queue_loss_q;
+    irq_set[DigIrqQueueLoss] = queue_loss_q || global_event_q[DigCntSortDrop];
     irq_set[DigIrqCascadeDrop] = cascade_drop_q;
     irq_clear = '0;
     if (writes(RegIrqStatus) && apb_pstrb_i[0]) begin

@@ -447,6 +447,8 @@ void configure_digitizers(System& system) {
   uint32_t second = system.dig_read(1, FC_DIG_TIME_NOW_LO);
   if (second - first != 2 * FC_DIG_LSB_PER_CYCLE) fail("digitizers do not share one module time");
 
+  // the watermarks need the pipeline's length to carry the loaded time before an enable
+  system.dig_steps(32);
   system.dig_write(0, FC_DIG_CONTROL, FC_DIG_CONTROL_ENABLE_MASK);
   system.dig_write(1, FC_DIG_CONTROL, FC_DIG_CONTROL_ENABLE_MASK | FC_DIG_CONTROL_CASCADE_MASK);
 }
@@ -456,6 +458,11 @@ struct DigCounts {
   uint64_t sent = 0;
   uint64_t queue_losses = 0;
 };
+
+uint32_t cascade_drops(const DigCounts& counts) {
+  return counts.global[FC_DIG_CNT_DROP_RESERVED] + counts.global[FC_DIG_CNT_DROP_NO_REFERENCE] +
+         counts.global[FC_DIG_CNT_DROP_BACKWARD] + counts.global[FC_DIG_CNT_DROP_LATE];
+}
 
 DigCounts dig_counts(System& system, int which) {
   system.dig_write(which, FC_DIG_SNAPSHOT, FC_DIG_SNAPSHOT_START);
@@ -521,19 +528,15 @@ std::string run(uint64_t seed) {
   DigCounts first = dig_counts(system, 0);
   DigCounts second = dig_counts(system, 1);
   std::printf("first digitizer sent %" PRIu64 ", second sent %" PRIu64 " and took %u upstream singles, queue losses %" PRIu64
-              " and %" PRIu64 ", cascade drops %u\n",
+              " and %" PRIu64 ", sort drops %u and %u, cascade drops %u\n",
               first.sent, second.sent, second.global[FC_DIG_CNT_CASCADE_SINGLES], first.queue_losses,
-              second.queue_losses,
-              second.global[FC_DIG_CNT_DROP_RESERVED] + second.global[FC_DIG_CNT_DROP_NO_REFERENCE] +
-                  second.global[FC_DIG_CNT_DROP_BACKWARD] + second.global[FC_DIG_CNT_DROP_LATE]);
+              second.queue_losses, first.global[FC_DIG_CNT_SORT_DROP], second.global[FC_DIG_CNT_SORT_DROP],
+              cascade_drops(second));
   if (first.sent != system.upstream.size()) fail("first digitizer's counters differ from its singles on the chain");
   if (second.global[FC_DIG_CNT_CASCADE_SINGLES] != system.upstream.size()) {
     fail("second digitizer counted a different number of upstream singles");
   }
-  if (second.global[FC_DIG_CNT_DROP_LATE] || second.global[FC_DIG_CNT_DROP_BACKWARD] ||
-      second.global[FC_DIG_CNT_DROP_NO_REFERENCE] || second.global[FC_DIG_CNT_DROP_RESERVED]) {
-    fail("second digitizer dropped upstream beats");
-  }
+  if (cascade_drops(second)) fail("second digitizer dropped upstream beats");
   if (first.sent + second.sent != sent) fail("singles on the module link differ from the singles the digitizers sent");
 
   std::multiset<SingleKey> remaining = system.upstream;

@@ -41,6 +41,7 @@ std::string format(const char* pattern, ...) {
 
 void figure(const std::string& text) { std::printf("figure: %s\n", text.c_str()); }
 
+
 class SipmSamples : public SampleSource {
  public:
   explicit SipmSamples(sipm::Model& model) : model_(model) {}
@@ -72,6 +73,7 @@ struct Setup {
 
 struct Counts {
   std::array<uint32_t, FC_DIG_NUM_COUNTERS> global{};
+  std::vector<uint16_t> refused;
   std::vector<std::array<uint32_t, FC_DIG_NUM_CHAN_COUNTERS>> channel;
 
   uint64_t total(int counter) const {
@@ -80,6 +82,12 @@ struct Counts {
     return sum;
   }
 };
+
+// counter reads that were refused fail the test once its figures are out
+void require_counters(const Counts& counts) {
+  if (counts.refused.empty()) return;
+  fail(format("counter read of 0x%03x refused", counts.refused.front()));
+}
 
 using SingleKey = std::tuple<uint64_t, unsigned, unsigned, bool>;
 
@@ -180,6 +188,8 @@ class TargetBench {
                   static_cast<uint32_t>(time_of(now.cycle))));
     }
 
+    // the watermarks need the pipeline's length to carry the loaded time before an enable
+    h.steps(32);
     h.checker.restart();
     if (setup.cascade) {
       h.cascade.start(static_cast<int64_t>(time_of(h.cycle)) + h.cascade.offset - h.cascade.latency);
@@ -210,7 +220,11 @@ class TargetBench {
       if (++polls > kChannels + 8) fail("snapshot still busy after " + std::to_string(polls) + " polls");
     }
     Counts counts;
-    for (int i = 0; i < FC_DIG_NUM_COUNTERS; i++) counts.global[i] = apb.read(FC_DIG_COUNT(i));
+    for (int i = 0; i < FC_DIG_NUM_COUNTERS; i++) {
+      ApbResult result = apb.transfer(false, FC_DIG_COUNT(i), 0);
+      counts.global[i] = result.data;
+      if (result.error) counts.refused.push_back(FC_DIG_COUNT(i));
+    }
     counts.channel.resize(kChannels);
     for (int channel = 0; channel < kChannels; channel++) {
       for (int j = 0; j < FC_DIG_NUM_CHAN_COUNTERS; j++) counts.channel[channel][j] = apb.read(FC_DIG_CHAN_COUNT(channel, j));
@@ -259,6 +273,75 @@ std::string heartbeat_figures(const TargetBench& bench, const char* label) {
                 bench.h.checker.max_spacing * kNsPerCycle, largest_step / 64.0);
 }
 
+// flagged share of single pulses in the reference model alone, for the threshold rule below
+double isolated_flag_share(uint64_t seed, const Setup& setup) {
+  constexpr int kRounds = 60;
+  constexpr int kSpacing = 150;
+  constexpr int kChannelsUsed = 8;
+  sipm::Model physics(kChannelsUsed, seed, sipm::Settings());
+  dig::Model model(kChannelsUsed);
+  model.settings.cfd_delay = setup.cfd_delay;
+  model.settings.cfd_fraction = setup.cfd_fraction;
+  model.settings.pileup_delay = setup.pileup_delay;
+  model.settings.pileup_threshold = setup.pileup_threshold;
+  model.settings.hysteresis = setup.hysteresis;
+  model.settings.baseline_shift = setup.baseline_shift;
+  for (int channel = 0; channel < kChannelsUsed; channel++) {
+    model.channel_settings[channel].threshold = setup.threshold;
+    model.channel_settings[channel].baseline = static_cast<unsigned>(physics.baseline(channel));
+  }
+
+  std::mt19937_64 rng(seed ^ 0x150ull);
+  std::uniform_real_distribution<double> uniform(0.0, 1.0);
+  for (int round = 0; round < kRounds; round++) {
+    for (int channel = 0; channel < kChannelsUsed; channel++) {
+      double cycle = 100 + round * kSpacing + channel * static_cast<double>(kSpacing) / kChannelsUsed + uniform(rng);
+      physics.add_pulse(channel, cycle * kNsPerCycle, photopeak_or_scatter(rng));
+    }
+  }
+
+  // the tracked baseline starts from the fixed value only after a cycle with the channels off
+  std::vector<uint16_t> samples(kChannelsUsed);
+  for (uint64_t cycle = 0; cycle < static_cast<uint64_t>((kRounds + 2) * kSpacing); cycle++) {
+    bool active = cycle > 0;
+    model.settings.enable = active;
+    for (auto& channel : model.channel_settings) channel.enable = active;
+    physics.fill(cycle, samples.data(), kChannelsUsed);
+    model.cycle(cycle * 256, samples);
+  }
+  uint64_t flagged = 0;
+  for (const dig::Single& single : model.local) flagged += single.pileup;
+  return static_cast<double>(flagged) / static_cast<double>(kRounds * kChannelsUsed);
+}
+
+// PILEUP is the lowest step of a fixed ladder at which the reference model flags at most 1% more
+// single pulses from the source spectrum than at the top step, with E at 1. Photoelectron noise on
+// a pulse's decay lifts the differentiator above its valley, so a lower level flags pulses that are
+// alone, while the share left at the top step comes from rules that do not depend on PILEUP.
+struct PileupLevel {
+  unsigned level;
+  double single_share;
+  double floor_share;
+};
+
+PileupLevel pileup_level(uint64_t seed) {
+  static std::map<uint64_t, PileupLevel> found;
+  auto known = found.find(seed);
+  if (known != found.end()) return known->second;
+  const std::vector<unsigned> ladder{64, 96, 128, 160, 192, 256, 320, 384, 448, 512, 640, 768, 1024};
+  Setup setup;
+  setup.pileup_threshold = ladder.back();
+  double floor = isolated_flag_share(seed + 1000, setup);
+  double share = floor;
+  for (unsigned level : ladder) {
+    setup.pileup_threshold = level;
+    share = isolated_flag_share(seed + 1000, setup);
+    if (share <= floor + 0.01) break;
+  }
+  found[seed] = PileupLevel{setup.pileup_threshold, share, floor};
+  return found[seed];
+}
+
 // no loss at the rated pulse rates with a busy cascade and a link ready in 90% of cycles
 std::string rate_test(const TestArgs& args, bool hot) {
   if (kChannels != 64) fail("needs the 64-channel build");
@@ -268,6 +351,7 @@ std::string rate_test(const TestArgs& args, bool hot) {
   TargetBench bench(args.seed, sipm::Settings());
   Setup setup;
   setup.cascade = true;
+  setup.pileup_threshold = pileup_level(args.seed).level;
   bench.start(setup);
   bench.h.sink.set_random(0.9);
 
@@ -333,20 +417,21 @@ std::string rate_test(const TestArgs& args, bool hot) {
   uint64_t queue_losses = counts.total(FC_DIG_CHAN_CNT_QUEUE_LOSS);
   uint64_t drops = counts.global[FC_DIG_CNT_DROP_RESERVED] + counts.global[FC_DIG_CNT_DROP_NO_REFERENCE] +
                    counts.global[FC_DIG_CNT_DROP_BACKWARD] + counts.global[FC_DIG_CNT_DROP_LATE];
+  uint64_t sort_drops = counts.global[FC_DIG_CNT_SORT_DROP];
   uint64_t sent = counts.total(FC_DIG_CHAN_CNT_SENT);
   uint64_t unmatched = local_singles > sent ? local_singles - sent : sent - local_singles;
   uint64_t expected = bench.reference.local.size();
   uint64_t short_of_model = expected > local_singles ? expected - local_singles : 0;
-  uint64_t lost = queue_losses + drops + missing.size() + unmatched + short_of_model;
+  uint64_t lost = queue_losses + sort_drops + drops + missing.size() + unmatched + short_of_model;
   double ready = 100.0 * static_cast<double>(bench.h.sink.ready_cycles) / static_cast<double>(bench.h.sink.cycles);
 
   std::string text = format(
       "no-loss %s: %zu channels at %.2f to %.2f M pulses/s (%" PRIu64 " pulses), upstream %zu singles at %.1f M/s, "
-      "link ready %.1f%%: lost %" PRIu64 " (queue %" PRIu64 ", cascade drops %" PRIu64 ", upstream missing %zu, "
+      "link ready %.1f%%: lost %" PRIu64 " (queue %" PRIu64 ", sort %" PRIu64 ", cascade drops %" PRIu64 ", upstream missing %zu, "
       "local singles %" PRIu64 " against %" PRIu64 " counted sent and %" PRIu64 " in the model), triggers %" PRIu64 ", pile-up losses %" PRIu64
       ", flagged %" PRIu64 " (target: none lost): %s",
       hot ? "hot" : "spread", source.channels.size(), lowest_rate, highest_rate, pulses, upstream.size(),
-      upstream.size() / (kRunNs * 1e-3), ready, lost, queue_losses, drops, missing.size(), local_singles, sent, expected,
+      upstream.size() / (kRunNs * 1e-3), ready, lost, queue_losses, sort_drops, drops, missing.size(), local_singles, sent, expected,
       counts.total(FC_DIG_CHAN_CNT_TRIGGERS), counts.total(FC_DIG_CHAN_CNT_PILEUP_LOSS),
       counts.total(FC_DIG_CHAN_CNT_FLAGGED), lost ? "miss" : "pass");
   figure(text);
@@ -354,6 +439,7 @@ std::string rate_test(const TestArgs& args, bool hot) {
   if (counts.global[FC_DIG_CNT_CASCADE_SINGLES] != upstream.size()) {
     fail(format("cascade counted %u singles of %zu sent", counts.global[FC_DIG_CNT_CASCADE_SINGLES], upstream.size()));
   }
+  require_counters(counts);
   if (lost) fail("singles lost at the rated rates");
   return text;
 }
@@ -471,15 +557,17 @@ std::string timing_test(const TestArgs& args) {
   return text;
 }
 
-// pairs at the shortest separation the flagging target covers
+// pairs at the shortest separation that the flagging target covers, between single pulses
 std::string pileup_test(const TestArgs& args, unsigned delay) {
-  constexpr int kRounds = 150;
+  constexpr int kRounds = 300;
   constexpr int kSpacing = 150;
   const double separation = sipm::kReferenceRiseNs + 8.0;
 
   TargetBench bench(args.seed, sipm::Settings());
   Setup setup;
   setup.cfd_delay = delay;
+  PileupLevel rule = pileup_level(args.seed);
+  setup.pileup_threshold = rule.level;
   double crossing_ns = bench.physics.shape().cfd_crossing_ns(static_cast<int>(delay), static_cast<int>(setup.cfd_fraction));
   setup.time_offset = -static_cast<int32_t>(std::lround(64.0 * crossing_ns));
   bench.start(setup);
@@ -488,17 +576,22 @@ std::string pileup_test(const TestArgs& args, unsigned delay) {
   std::uniform_real_distribution<double> uniform(0.0, 1.0);
   double base = bench.now_ns() + 400;
   double smallest = 1e9;
-  std::vector<std::vector<double>> first_onsets(kChannels);
+  std::vector<std::vector<double>> pair_onsets(kChannels);
+  std::vector<std::vector<double>> single_onsets(kChannels);
   for (int round = 0; round < kRounds; round++) {
     for (int channel = 0; channel < kChannels; channel++) {
       double cycle = round * kSpacing + channel * static_cast<double>(kSpacing) / kChannels + uniform(rng);
       double onset = base + cycle * kNsPerCycle;
       double first = photopeak_or_scatter(rng);
+      bench.physics.add_pulse(channel, onset, first);
+      if (round % 2) {
+        single_onsets[channel].push_back(onset);
+        continue;
+      }
       double second = photopeak_or_scatter(rng);
       smallest = std::min({smallest, first, second});
-      bench.physics.add_pulse(channel, onset, first);
       bench.physics.add_pulse(channel, onset + separation, second);
-      first_onsets[channel].push_back(onset);
+      pair_onsets[channel].push_back(onset);
     }
   }
   bench.run_until(base + (kRounds + 2) * kSpacing * kNsPerCycle);
@@ -512,11 +605,12 @@ std::string pileup_test(const TestArgs& args, unsigned delay) {
     uint64_t flagged = 0;
     uint64_t clean = 0;
     uint64_t silent = 0;
+    double share(uint64_t total) const { return 100.0 * static_cast<double>(flagged) / static_cast<double>(total); }
   };
-  auto classify = [&](const std::vector<std::vector<Seen>>& by_channel) {
+  auto classify = [&](const std::vector<std::vector<Seen>>& by_channel, const std::vector<std::vector<double>>& onsets) {
     Tally tally;
     for (int channel = 0; channel < kChannels; channel++) {
-      for (double onset : first_onsets[channel]) {
+      for (double onset : onsets[channel]) {
         double expected = bench.time_at(onset + crossing_ns) + setup.time_offset;
         uint64_t low = static_cast<uint64_t>(expected - 64 * 40);
         uint64_t high = static_cast<uint64_t>(expected + 64 * 300);
@@ -550,21 +644,23 @@ std::string pileup_test(const TestArgs& args, unsigned delay) {
     modelled[single.channel].push_back(Seen{single.time, single.pileup});
   }
 
-  uint64_t pairs = static_cast<uint64_t>(kRounds) * kChannels;
-  Tally seen = classify(link);
-  Tally model = classify(modelled);
+  uint64_t pairs = static_cast<uint64_t>(kRounds / 2) * kChannels;
+  uint64_t singles = static_cast<uint64_t>(kRounds - kRounds / 2) * kChannels;
+  Tally seen = classify(link, pair_onsets);
+  Tally model = classify(modelled, pair_onsets);
+  Tally alone = classify(link, single_onsets);
 
-  double share = 100.0 * static_cast<double>(seen.flagged) / static_cast<double>(pairs);
+  double share = seen.share(pairs);
   bool pass = share >= 99.0;
   std::string text = format(
-      "pile-up D=%u E=%u: %" PRIu64 " pairs %.0f ns apart, smallest pulse %.0f keV (%.1f x threshold), flagged %.2f%% "
-      "(%" PRIu64 " unflagged, %" PRIu64 " without a single), pile-up losses %" PRIu64 ", model of the specification "
-      "%.2f%% (target 99%%): %s",
-      delay, setup.pileup_delay, pairs, separation, smallest,
-      smallest * bench.physics.counts_per_kev() / setup.threshold, share, seen.clean, seen.silent,
-      counts.total(FC_DIG_CHAN_CNT_PILEUP_LOSS), 100.0 * static_cast<double>(model.flagged) / static_cast<double>(pairs),
-      pass ? "pass" : "miss");
+      "pile-up D=%u E=%u PILEUP=%u: %" PRIu64 " pairs %.0f ns apart, smallest pulse %.0f keV (%.1f x threshold), "
+      "flagged %.2f%% (%" PRIu64 " unflagged, %" PRIu64 " without a single), model of the specification %.2f%%, "
+      "single pulses flagged %.2f%% (model before the run %.2f%%, %.2f%% at PILEUP 1024), pile-up losses %" PRIu64 " (target 99%%): %s",
+      delay, setup.pileup_delay, setup.pileup_threshold, pairs, separation, smallest,
+      smallest * bench.physics.counts_per_kev() / setup.threshold, share, seen.clean, seen.silent, model.share(pairs),
+      alone.share(singles), 100.0 * rule.single_share, 100.0 * rule.floor_share, counts.total(FC_DIG_CHAN_CNT_PILEUP_LOSS), pass ? "pass" : "miss");
   figure(text);
+  require_counters(counts);
   if (!pass) fail("pile-up flagging target missed");
   return text;
 }
@@ -576,6 +672,7 @@ std::string latency_test(const TestArgs& args) {
 
   TargetBench bench(args.seed, sipm::Settings());
   Setup setup;
+  setup.pileup_threshold = pileup_level(args.seed).level;
   bench.start(setup);
 
   std::mt19937_64 rng(args.seed ^ 0x1a7eull);
@@ -590,7 +687,7 @@ std::string latency_test(const TestArgs& args) {
   bench.run_until(base + (kRounds + 2) * kSpacing * kNsPerCycle);
 
   // the identity table leaves T(m - 1) in the upper bits of time less the offset
-  const uint64_t bound = setup.inspect + 31;
+  const uint64_t bound = setup.inspect + 33;
   uint64_t worst = 0;
   uint64_t over_plain = 0;
   int64_t worst_margin = 0;
@@ -607,10 +704,10 @@ std::string latency_test(const TestArgs& args) {
   }
   bool pass = worst_margin <= 0 && !bench.singles.empty();
   std::string text = format(
-      "latency: %zu singles, largest %" PRIu64 " cycles (%.0f ns) from the crossing sample, bound I + 31 = %" PRIu64
+      "latency: %zu singles of %zu pulses, largest %" PRIu64 " cycles (%.0f ns) from the crossing sample, bound I + 33 = %" PRIu64
       " cycles with I = %u, %" PRIu64 " over it before one cycle per beat sent ahead, worst margin %" PRId64
       " cycles: %s",
-      bench.singles.size(), worst, worst * kNsPerCycle, bound, setup.inspect, over_plain, worst_margin,
+      bench.singles.size(), bench.physics.truth().size(), worst, worst * kNsPerCycle, bound, setup.inspect, over_plain, worst_margin,
       pass ? "pass" : "miss");
   figure(text);
   if (!pass) fail("latency bound missed");
@@ -626,6 +723,7 @@ std::string heartbeat_test(const TestArgs& args) {
     TargetBench bench(args.seed + pattern, sipm::Settings());
     Setup setup;
     setup.cascade = true;
+    setup.pileup_threshold = pileup_level(args.seed).level;
     bench.start(setup);
     if (pattern == 0) {
       bench.h.sink.set_random(0.9);

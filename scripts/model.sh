@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# model-check the histogram cache protocol and its increment pipeline with rumur
+# model-check the histogram cache protocol, its increment pipeline and the digitizer ordering with rumur
 set -euo pipefail
 out=${1:-build/model-check}
 threads=${JOBS:-2}

@@ -209,6 +209,7 @@ module fc_dig_cascade
   end
 
   // merge
+  logic        enable_q;
   logic        upstream_present;
   logic        local_first;
   logic        take_local;
@@ -245,15 +246,22 @@ module fc_dig_cascade
   assign local_ready_o = out_take && take_local;
   assign fifo_pop = out_take && take_upstream;
 
+  // a rise of ENABLE starts a new reference, so singles of the run before no longer count in L
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      enable_q <= 1'b0;
       out_valid_q <= 1'b0;
-      released_q  <= '0;
-    end else if (out_take) begin
-      out_valid_q <= take_local || take_upstream;
-      if (take_local || take_upstream) begin
+      released_q <= '0;
+    end else begin
+      enable_q <= enable_i;
+      if (out_take) begin
+        out_valid_q <= take_local || take_upstream;
+      end
+      if (out_take && (take_local || take_upstream)) begin
         released_q.valid <= 1'b1;
         released_q.value <= take_local ? local_i.single_time : fifo_head.single_time;
+      end else if (enable_i && !enable_q) begin
+        released_q.valid <= 1'b0;
       end
     end
   end

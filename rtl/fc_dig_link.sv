@@ -165,6 +165,8 @@ module fc_dig_link
       if (send_heartbeat) begin
         presented_q.valid <= 1'b1;
         presented_q.value <= heartbeat_time;
+      end else if (restart) begin
+        presented_q.valid <= 1'b0;
       end
     end
   end

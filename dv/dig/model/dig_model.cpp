@@ -247,18 +247,15 @@ void Model::cycle(uint64_t raw_time, const std::vector<uint16_t>& samples) {
   }
 }
 
-void Model::cascade_beat(uint64_t data, bool floor_valid, uint64_t floor, int64_t band) {
+void Model::cascade_beat(uint64_t data, bool floor_valid, uint64_t low, uint64_t high) {
   if (!cascade_active()) return;
   Single single;
   if (!cascade.beat(data, single, global)) return;
-  if (floor_valid) {
-    int64_t margin = time_diff(single.time, floor);
-    if (margin < -band) {
-      global[kDropLate]++;
-      return;
-    }
-    single.optional = margin < band;
+  if (floor_valid && time_before(single.time, low)) {
+    global[kDropLate]++;
+    return;
   }
+  single.optional = floor_valid && time_before(single.time, high);
   upstream.push_back(single);
 }
 

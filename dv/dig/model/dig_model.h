@@ -177,8 +177,9 @@ class Model {
   void reset();
   // samples of one cycle and the raw module time of that cycle
   void cycle(uint64_t raw_time, const std::vector<uint16_t>& samples);
-  // a cascade beat taken in a cycle, with the late floor that module time alone gives
-  void cascade_beat(uint64_t data, bool floor_valid, uint64_t floor, int64_t band);
+  // A cascade beat taken in a cycle. The late floor is known from the ports only within a range:
+  // a single below low is late, one below high may be late.
+  void cascade_beat(uint64_t data, bool floor_valid, uint64_t low, uint64_t high);
   bool cascade_active() const { return settings.enable && settings.cascade_enable; }
   // called on every change of ENABLE or CASCADE_ENABLE
   void update_cascade(bool was_active);

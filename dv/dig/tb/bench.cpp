@@ -44,6 +44,8 @@ Bench::Bench(uint64_t seed) : h(seed), apb(h), model(kChannels) {
   };
   h.on_beat = [this](const LinkRecord& record) {
     (record.heartbeat ? link_heartbeats : link_singles).push_back(record);
+    link_time_valid_ = true;
+    link_time_ = record.time;
   };
   h.module_time = [this](uint64_t cycle) { return module_time(cycle); };
 }
@@ -58,6 +60,7 @@ void Bench::reset(unsigned cycles_low) {
   events_.clear();
   next_event_ = 0;
   time_ = TimeBase();
+  link_time_valid_ = false;
   expected_irq_ = 0;
   model.reset();
   h.checker.check_spacing = false;
@@ -82,11 +85,20 @@ void Bench::process(const PendingCycle& pending) {
   }
   const uint64_t next = load ? time_.load : (raw + dig::kCycleLsb) & dig::kTimeMask;
 
-  // cascade beats of this cycle see the input as it was before this cycle's writes, with the
-  // late floor that module time gives once CASCADE_SKEW has passed since activation
-  uint64_t floor = (raw - model.settings.cascade_skew) & dig::kTimeMask;
-  bool floor_valid = model.cascade_active() && dig::time_diff(floor, cascade_start_) >= 0;
-  for (uint64_t data : pending.cascade) model.cascade_beat(data, floor_valid, floor, late_band);
+  // Cascade beats of this cycle see the input as it was before this cycle's writes. The late
+  // floor is at least the last beat on the link, and A (module time less CASCADE_SKEW, once that
+  // has passed since activation) within a few cycles of the one the input uses. It may be higher
+  // by what the link has not sent yet.
+  uint64_t skewed = (raw - model.settings.cascade_skew) & dig::kTimeMask;
+  bool floor_valid = model.cascade_active() && dig::time_diff(skewed, cascade_start_) >= 0;
+  const uint64_t band = static_cast<uint64_t>(late_band);
+  uint64_t low = (skewed - band) & dig::kTimeMask;
+  uint64_t high = skewed;
+  if (link_time_valid_ && (!floor_valid || dig::time_before(low, link_time_))) low = link_time_;
+  if (link_time_valid_ && (!floor_valid || dig::time_before(high, link_time_))) high = link_time_;
+  high = (high + band) & dig::kTimeMask;
+  bool late_known = floor_valid || link_time_valid_;
+  for (uint64_t data : pending.cascade) model.cascade_beat(data, late_known, low, high);
 
   bool was_active = model.cascade_active();
   while (next_event_ < events_.size() && events_[next_event_].cycle <= pending.cycle)
@@ -131,7 +143,10 @@ void Bench::apply(const Event& event, uint64_t raw) {
   switch (event.addr) {
     case FC_DIG_CONTROL:
       // every rise of ENABLE starts a new reference on the link
-      if ((v & FC_DIG_CONTROL_ENABLE_MASK) && !s.enable) h.checker.restart();
+      if ((v & FC_DIG_CONTROL_ENABLE_MASK) && !s.enable) {
+        h.checker.restart();
+        link_time_valid_ = false;
+      }
       s.enable = v & FC_DIG_CONTROL_ENABLE_MASK;
       s.cascade_enable = v & FC_DIG_CONTROL_CASCADE_MASK;
       time_.enable = s.enable;
@@ -310,7 +325,7 @@ std::string Bench::finish(const CheckOptions& options) {
   settle();
   set_enable(false);
   h.steps(200);
-  Snapshot counts;
+  counts = Snapshot();
   if (options.counters) counts = snapshot();
 
   // a mismatch of singles is easier to read beside the global counters

@@ -103,6 +103,8 @@ class Bench {
   // cycle of the write that last set ENABLE
   uint64_t enable_cycle = 0;
   uint64_t lost_records = 0;
+  // counters read at the end of the last finish
+  Snapshot counts;
   int64_t late_band = 24 * dig::kCycleLsb;
 
  private:
@@ -127,6 +129,9 @@ class Bench {
   // ENABLE may rise only 32 cycles after reset release, an applied load or a TIME_OFFSET write
   uint64_t enable_earliest_ = 0;
   std::vector<uint64_t> missing_;
+  // the last beat taken on the link since ENABLE rose, a lower bound on the late floor
+  bool link_time_valid_ = false;
+  uint64_t link_time_ = 0;
   std::vector<std::pair<uint64_t, uint64_t>> times_;
   uint64_t cascade_start_ = 0;
   uint32_t expected_irq_ = 0;

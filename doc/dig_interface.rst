@@ -235,6 +235,8 @@ active, and afterward the digitizer runs with U trailing module time by S.
 
 The late floor L is the latest of A, the time of the last single the merge has released and the time
 of the last heartbeat the link has presented. A single below L could no longer be sent in order.
+Only singles and heartbeats since ``ENABLE`` last rose count, because the link starts a new
+reference at that rise and times may then have moved either way.
 While the upstream digitizer keeps up, L stays below its singles. L can only be predicted exactly
 from the ports while the output buffer is empty, and tests that aim at the late rule place the
 upstream singles well clear of it.

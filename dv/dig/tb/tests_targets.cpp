@@ -446,7 +446,9 @@ std::string rate_test(const TestArgs& args, bool hot) {
 
 // fine-time table by the distribution of fractions, then the time error of noise-free pulses
 std::string timing_test(const TestArgs& args) {
-  constexpr int kCalibrationRounds = 1600;
+  // four times the procedure's least count, because the phase mean of the calibration pulses moves
+  // the whole table, by 3.6 ps rms at 100,000 singles
+  constexpr int kCalibrationRounds = 6400;
   constexpr int kMeasureRounds = 160;
   constexpr int kSpacing = 100;
   constexpr double kLowKev = 100;
@@ -478,9 +480,15 @@ std::string timing_test(const TestArgs& args) {
   };
 
   // calibration with the identity table
-  size_t calibration_pulses = bench.physics.truth().size();
+  size_t calibration_first = bench.physics.truth().size();
   bench.run_until(place(kCalibrationRounds));
-  calibration_pulses = bench.physics.truth().size() - calibration_pulses;
+  size_t calibration_pulses = bench.physics.truth().size() - calibration_first;
+  double phase_sum = 0;
+  for (size_t i = calibration_first; i < bench.physics.truth().size(); i++) {
+    double sample = (bench.physics.truth()[i].onset_ns + crossing_ns) / kNsPerCycle;
+    phase_sum += sample - std::floor(sample);
+  }
+  double phase_offset = (phase_sum / static_cast<double>(calibration_pulses) - 0.5) * kNsPerCycle * 1000;
   std::array<uint64_t, 256> histogram{};
   uint64_t collected = 0;
   for (const LinkRecord& record : bench.singles) {
@@ -549,9 +557,9 @@ std::string timing_test(const TestArgs& args) {
   }
   bool pass = rms <= 20.0 && worst <= 8.0;
   std::string text = format(
-      "timing: %" PRIu64 " calibration singles, %zu measured from %.0f to %.0f keV, error %.1f ps rms, mean %.1f ps, "
+      "timing: %" PRIu64 " calibration singles (their phase mean %+.1f ps off centre), %zu measured from %.0f to %.0f keV, error %.1f ps rms, mean %.1f ps, "
       "mean per tenth [%s] ps, worst %.1f ps (target 20 ps rms, 8 ps mean): %s",
-      collected, measured, kLowKev, kHighKev, rms, total / measured, tenths.c_str(), worst, pass ? "pass" : "miss");
+      collected, phase_offset, measured, kLowKev, kHighKev, rms, total / measured, tenths.c_str(), worst, pass ? "pass" : "miss");
   figure(text);
   if (!pass) fail("time error target missed");
   return text;

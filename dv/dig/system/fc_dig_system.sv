@@ -1,4 +1,3 @@
-// two chained digitizers and one fc_cdu; the module link between the clock domains is in C++
 module fc_dig_system
   import fc_pkg::*;
 #(
@@ -131,7 +130,7 @@ module fc_dig_system
       .irq_o          (dig_irq_o[1])
   );
 
-  // memory that takes every write at once and answers in order; only list mode writes here
+  // list-mode writes taken at once and answered in order
   assign axi_awready     = 1'b1;
   assign axi_wready      = 1'b1;
   assign axi_bvalid      = aw_count_q != b_count_q && w_count_q != b_count_q;

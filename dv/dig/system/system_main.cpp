@@ -88,8 +88,8 @@ SingleKey key_of(uint64_t time, uint64_t data) {
                    static_cast<unsigned>((data >> 48) & 0xFFF), ((data >> 61) & 1) != 0};
 }
 
-// beats from the 250 MHz side become visible to the 425 MHz side after a two-flop pointer
-// synchronizer; the lane pauses now and then, so a full queue holds the digitizer back
+// Beats from the 250 MHz side reach the 425 MHz side two of its cycles later, as through a two-flop
+// pointer synchronizer. The lane pauses now and then, so a full queue holds the digitizer back.
 class ModuleLink {
  public:
   bool writable() const { return queue_.size() < depth; }

@@ -53,7 +53,12 @@ Bench::Bench(uint64_t seed) : h(seed), apb(h), model(kChannels) {
 int64_t Bench::module_time(uint64_t) const { return static_cast<int64_t>(time_.counter); }
 
 void Bench::reset(unsigned cycles_low) {
-  old_singles.insert(old_singles.end(), link_singles.begin(), link_singles.end());
+  // what left before the reset must still be what the model expects, in order
+  if (!link_singles.empty()) {
+    CheckOptions options;
+    options.cut = true;
+    check_singles(options);
+  }
   link_singles.clear();
   link_heartbeats.clear();
   pending_.clear();
@@ -351,8 +356,6 @@ std::string Bench::finish(const CheckOptions& options) {
   return text;
 }
 
-std::vector<dig::Single> sorted_singles(const dig::Model& model) { return model.expected(); }
-
 // Singles with equal time and index may leave in either order, so the search passes over
 // expected singles of the same key as the one seen. It also passes over singles that may be lost.
 void Bench::check_singles(const CheckOptions& options) {
@@ -361,7 +364,7 @@ void Bench::check_singles(const CheckOptions& options) {
   std::vector<uint64_t> missing(kChannels, 0);
   lost_records = 0;
   auto skippable = [&](const dig::Single& single) {
-    return single.optional || (options.queue_losses && single.channel >= 0);
+    return single.optional || options.cut || (options.queue_losses && single.channel >= 0);
   };
   auto lose = [&](size_t index) {
     used[index] = true;
@@ -479,9 +482,4 @@ void Bench::check_irq() {
   uint32_t status = apb.read(FC_DIG_IRQ_STATUS);
   if (status != (raw & enable)) fail("IRQ_STATUS is not IRQ_RAW & IRQ_ENABLE");
   if (h.irq != (status != 0)) fail("irq_o does not follow IRQ_STATUS");
-}
-
-uint64_t Bench::raw_time(uint64_t cycle) const {
-  (void)cycle;
-  return time_.counter;
 }

@@ -20,7 +20,8 @@ struct Snapshot {
 struct CheckOptions {
   // records may be lost to full channel queues, which the counters must then account for
   bool queue_losses = false;
-  // singles sent before the last reset, checked only for order
+  // a reset cut the run short, so any expected single may be missing
+  bool cut = false;
   bool counters = true;
   bool irq = true;
 };
@@ -31,8 +32,6 @@ struct TimeBase {
   bool armed = false;
   uint64_t load = 0;
   bool enable = false;
-  bool applied = false;
-  bool refused = false;
 };
 
 class Bench {
@@ -77,8 +76,6 @@ class Bench {
   void check_counters(const CheckOptions& options, const Snapshot& snapshot);
   void check_irq();
 
-  // raw module time of a cycle already processed
-  uint64_t raw_time(uint64_t cycle) const;
   uint64_t now_time() const { return time_.counter; }
   // the upstream digitizer's time base follows module time of the cycle being driven
   int64_t module_time(uint64_t cycle) const;
@@ -97,8 +94,6 @@ class Bench {
   dig::Model model;
   std::vector<LinkRecord> link_singles;
   std::vector<LinkRecord> link_heartbeats;
-  // singles taken before the last reset
-  std::vector<LinkRecord> old_singles;
   TimeBase time_;
   // cycle of the write that last set ENABLE
   uint64_t enable_cycle = 0;
@@ -137,4 +132,3 @@ class Bench {
   uint32_t expected_irq_ = 0;
 };
 
-std::vector<dig::Single> sorted_singles(const dig::Model& model);

@@ -31,7 +31,7 @@ bool CascadeDriver::drive(int64_t local_time, std::mt19937_64& rng) {
 
   // heartbeat at the lowest time still to come
   bool due = need_first_ || next_heartbeat_ <= now;
-  if (due && !discard_heartbeats) {
+  if (due) {
     int64_t value = horizon;
     if (!queue_.empty()) value = std::min(value, queue_.front().time);
     value = std::max(value, last_sent_);
@@ -46,8 +46,6 @@ bool CascadeDriver::drive(int64_t local_time, std::mt19937_64& rng) {
     first_done_ = true;
     return true;
   }
-  if (due) need_first_ = false;
-
   if (!queue_.empty() && queue_.front().time <= horizon) {
     const CascadeSingle& single = queue_.front();
     data_ = beat::single(static_cast<uint64_t>(single.time), single.local, single.energy,

@@ -41,7 +41,6 @@ class CascadeDriver {
   int64_t latency = 300 * beat::kLsbPerNs;
   int64_t heartbeat_period = 48 * beat::kLsbPerNs;
   double gap_fraction = 0.0;
-  bool discard_heartbeats = false;
 
   std::vector<CascadeRecord> log;
   uint64_t sent_singles = 0;

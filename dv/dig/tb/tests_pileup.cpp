@@ -38,6 +38,9 @@ std::string run_pair_sweep(const TestArgs& args, bool reject) {
   std::uniform_real_distribution<double> amplitude(300, 1800);
   dig::Settings settings = pair_settings();
   settings.pileup_reject = reject;
+  // the seed picks the CFD and differentiator delays
+  settings.cfd_delay = 1 + args.seed % 8;
+  settings.pileup_delay = 1 + (args.seed / 8) % 2;
   const int channels = std::min(kChannels, 8);
   bench.start(settings, channels);
 

@@ -347,12 +347,13 @@ std::string Bench::finish(const CheckOptions& options) {
   if (options.counters) check_counters(options, counts);
   if (options.irq) check_irq();
   h.checker.finish(h.cycle);
-  char text[160];
+  char text[200];
   std::snprintf(text, sizeof text,
-                "%zu singles (%zu upstream), %zu heartbeats, heartbeat gap up to %llu cycles, %llu records lost",
+                "%zu singles (%zu upstream), %zu heartbeats, heartbeat gap up to %llu cycles, "
+                "%llu records lost, %u upstream late",
                 link_singles.size(), model.upstream.size(), link_heartbeats.size(),
                 static_cast<unsigned long long>(h.checker.max_spacing),
-                static_cast<unsigned long long>(lost_records));
+                static_cast<unsigned long long>(lost_records), counts.global[dig::kDropLate]);
   return text;
 }
 

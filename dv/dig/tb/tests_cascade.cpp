@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdio>
 #include <random>
 
@@ -182,7 +183,35 @@ std::string test_cascade_reenable(const TestArgs& args) {
   return summary;
 }
 
+// Long link stalls with the upstream at full rate: the cascade FIFO fills and holds the upstream
+// off, its singles fall behind module time, and those that fall below A are dropped as late
+std::string test_cascade_stall(const TestArgs& args) {
+  Bench bench(args.seed);
+  std::mt19937_64 rng(args.seed);
+  dig::Settings settings;
+  settings.cascade_skew = 80000;
+  bench.start(settings, local_channels(), Bench::kStartTime, true);
+  CascadeDriver& cascade = bench.h.cascade;
+  cascade.gap_fraction = 0.1;
+  int64_t now = static_cast<int64_t>(bench.now_time());
+  cascade.start(now + cascade.offset);
+  bench.random_upstream(rng, now, 500, 60 * kNs);
+  bench.random_pulses(rng, local_channels(), 250, bench.h.cycle + 20, 30);
+  bench.h.sink.set_random(0.8);
+  uint64_t at = bench.h.cycle + 200;
+  for (int i = 0; i < 6; i++) {
+    uint64_t length = 100 + rng() % 700;
+    bench.h.sink.stall(at, at + length);
+    at += length + 400 + rng() % 600;
+  }
+  bench.run(std::max<uint64_t>(at - bench.h.cycle, 7600) + 200);
+  CheckOptions options;
+  options.queue_losses = true;
+  return bench.finish(options);
+}
+
 TestRegistration cascade_merge("cascade_merge", test_cascade_merge);
+TestRegistration cascade_stall("cascade_stall", test_cascade_stall);
 TestRegistration cascade_errors("cascade_errors", test_cascade_errors);
 TestRegistration cascade_stop("cascade_stop", test_cascade_stop);
 TestRegistration cascade_never("cascade_never", test_cascade_never);

@@ -399,7 +399,12 @@ void Bench::check_singles(const CheckOptions& options) {
     used[k] = true;
     for (size_t j = first; j < k; j++) {
       if (used[j]) continue;
-      if (expected[j].time == actual.time && expected[j].local == local) continue;
+      bool same_key = expected[j].time == actual.time && expected[j].local == local;
+      // only local singles of one key may swap, an upstream one goes first
+      if (same_key && (expected[j].channel < 0 || expected[k].channel < 0))
+        fail("link single " + std::to_string(a) + " " + describe_record(actual) +
+             " overtook " + dig::describe(expected[j]) + " of the same time and index");
+      if (same_key) continue;
       lose(j);
     }
     while (first < expected.size() && used[first]) first++;

@@ -210,7 +210,51 @@ std::string test_cascade_stall(const TestArgs& args) {
   return bench.finish(options);
 }
 
+// Identical pulses on every channel give singles of one time, which leave in crystal index order.
+// Two channels share a crystal index, and upstream singles of the same time take the lowest index,
+// the highest, and that of a local single, where the upstream one goes first.
+std::string test_tie_order(const TestArgs& args) {
+  Bench bench(args.seed);
+  std::mt19937_64 rng(args.seed);
+  dig::Settings settings;
+  const int channels = local_channels();
+  bench.start(settings, channels, Bench::kStartTime, true);
+  dig::ChannelSettings twin;
+  twin.enable = true;
+  twin.baseline = 200;
+  twin.crystal = Bench::crystal_of(channels - 2);
+  bench.write_channel(channels - 1, twin);
+  CascadeDriver& cascade = bench.h.cascade;
+  cascade.start(static_cast<int64_t>(bench.now_time()) + cascade.offset);
+
+  const int bursts = 12;
+  uint64_t at = bench.h.cycle + 40;
+  for (int burst = 0; burst < bursts; burst++) {
+    Pulse pulse = bench.pulse(at + burst * 300, 500 + rng() % 2000, (rng() % 100) / 100.0);
+    for (int channel = 0; channel < channels; channel++) bench.pulses.add(channel, pulse);
+  }
+
+  // upstream singles are added as soon as the model knows the burst's time
+  size_t seen = 0;
+  int added = 0;
+  while (bench.h.cycle < at + bursts * 300 + 200) {
+    bench.run(1);
+    for (; seen < bench.model.local.size(); seen++) {
+      const dig::Single& local = bench.model.local[seen];
+      if (local.channel != 0) continue;
+      int64_t time = static_cast<int64_t>(local.time);
+      for (unsigned crystal : {0u, Bench::crystal_of(3), 1023u})
+        cascade.add(CascadeSingle{time, crystal, 77, false});
+      added++;
+    }
+  }
+  std::string summary = bench.finish();
+  if (added != bursts) fail("stimulus did not reach every burst");
+  return summary;
+}
+
 TestRegistration cascade_merge("cascade_merge", test_cascade_merge);
+TestRegistration tie_order("tie_order", test_tie_order);
 TestRegistration cascade_stall("cascade_stall", test_cascade_stall);
 TestRegistration cascade_errors("cascade_errors", test_cascade_errors);
 TestRegistration cascade_stop("cascade_stop", test_cascade_stop);

@@ -98,19 +98,19 @@ Model check
 -----------
 
 ``model/dig_order.m`` is a Murphi model of the protocol, run by ``make model`` with rumur. It steps
-the whole path one clock cycle per rule, at the smallest size at which records collide: two
-channels with 2-entry queues, one collect node, one interpolation stage, a sort buffer of 2, a
-cascade FIFO of 1, the merge, an output buffer of 1 and the heartbeat. Each stage registers its
-watermark as the RTL does. Times are small integers, one per cycle. Every cycle the environment
-chooses for each channel whether a pulse starts (its record completes 1 or 4 cycles later, with a
-table correction of 0 or -1), whether the upstream digitizer offers a heartbeat (at module time or
-CASCADE_SKEW behind) or a single (at module time, or further behind than CASCADE_SKEW), whether a
-heartbeat falls due, and whether the link is ready. Between cycles the cascade input can be disabled
-and enabled again, twice. Input stops after three cycles, and time then jumps far enough ahead to
-drain everything. One more heartbeat may fall due after that while a single waits in the output
-buffer, because local singles reach the link only after the input has stopped. Idle entries and
-fields are undefined, and a drained system rests in a state that toggles a flag, so any other state
-without progress is a deadlock.
+the whole path one clock cycle per rule, at the smallest size at which records collide: two channels
+with 2-entry queues, one collect node, one interpolation stage, a sort buffer of 2, a cascade FIFO
+of 1, the merge, an output buffer of 1 and the heartbeat. Each stage registers the minimum of its
+inputs' watermarks and the time of the record it holds, in one cycle. Times are small integers, one
+per cycle. Every cycle the environment chooses for each channel whether a pulse starts (its record
+completes 1 or 4 cycles later, with a table correction of 0 or -1), whether the upstream digitizer
+offers a heartbeat (at module time or CASCADE_SKEW behind) or a single (at module time, or further
+behind than CASCADE_SKEW), whether a heartbeat falls due, and whether the link is ready. Between
+cycles the cascade input can be disabled and enabled again, twice. Input stops after three cycles,
+and time then jumps far enough ahead to drain everything. One more heartbeat may fall due after that
+while a single waits in the output buffer, because local singles reach the link only after the input
+has stopped. Idle entries and fields are undefined, and a drained system rests in a state that
+toggles a flag, so any other state without progress is a deadlock.
 
 The model checks that every beat on the link is at or above every earlier beat, which includes the
 heartbeat promise, that every record is sent exactly once or dropped and counted, that the sort

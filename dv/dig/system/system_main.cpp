@@ -36,6 +36,7 @@ constexpr int kApbTimeout = 64;
 
 constexpr uint64_t kLoadTime = uint64_t{1} << 40;
 constexpr double kRunNs = 200000;
+constexpr unsigned kInspect = (FC_DIG_PULSE_RESET & FC_DIG_PULSE_INSPECT_MASK) >> FC_DIG_PULSE_INSPECT_SHIFT;
 
 constexpr uint64_t kRingBase = 0x0010000000ull;
 constexpr uint32_t kRingSize = 64 * 1024;
@@ -278,6 +279,12 @@ class System {
   uint64_t module_stall_cycles = 0;
   uint64_t cdu_singles = 0;
 
+  // per digitizer cycle: cycles that may delay a single (link not ready, a beat taken on either
+  // link), and the cycle each single left the module link
+  std::vector<uint32_t> delays;
+  std::vector<uint64_t> departures;
+  uint64_t sync_cycle = 0;
+
  private:
   void dig_edge() {
     uint16_t samples[kChannels];
@@ -289,6 +296,7 @@ class System {
     bool sync = sync_next_;
     sync_next_ = false;
     top_->sync_i = sync;
+    if (sync) sync_cycle = dig_cycle;
     top_->dig_psel_i = (dig_apb_[0].sel ? 1 : 0) | (dig_apb_[1].sel ? 2 : 0);
     const Apb& active = dig_apb_[1].sel ? dig_apb_[1] : dig_apb_[0];
     top_->dig_penable_i = active.enable;
@@ -319,7 +327,8 @@ class System {
 
     top_->clk_dig_i = 1;
     top_->eval();
-    dig_cycle++;
+    uint64_t cycle = dig_cycle++;
+    delays.push_back((delays.empty() ? 0 : delays.back()) + !ready + chain_beat + module_beat);
 
     if (!dig_reset) return;
     if (chain_beat) {
@@ -328,7 +337,10 @@ class System {
     }
     if (module_beat) {
       uint64_t time = module_.take(module_data);
-      if ((module_data >> 62) == 0) downstream.push_back(key_of(time, module_data));
+      if ((module_data >> 62) == 0) {
+        downstream.push_back(key_of(time, module_data));
+        departures.push_back(cycle);
+      }
       link.push(module_data, now_ps_);
     }
   }
@@ -545,6 +557,29 @@ std::string run(uint64_t seed) {
     if (found != remaining.end()) remaining.erase(found);
   }
   if (!remaining.empty()) fail(std::to_string(remaining.size()) + " upstream singles missing downstream");
+
+  // every single on the second digitizer's link against the chain bound from its crossing sample,
+  // with the identity table and no offset, one cycle added for every cycle that may hold it back
+  const uint64_t bound = kInspect + 33 + 16;
+  uint64_t worst[2] = {0, 0};
+  int64_t worst_margin = INT64_MIN;
+  const uint64_t first_cycle_time = (kLoadTime - 256 * (system.sync_cycle + 1)) & kTimeMask;
+  for (size_t i = 0; i < system.downstream.size(); i++) {
+    uint64_t time = std::get<0>(system.downstream[i]);
+    int origin = std::get<1>(system.downstream[i]) < crystal_of(1, 0) ? 0 : 1;
+    uint64_t crossing = (((time & ~uint64_t{0xFF}) - first_cycle_time) & kTimeMask) / 256 + 1;
+    uint64_t departure = system.departures[i];
+    if (departure < crossing) fail("single on the module link before its crossing sample");
+    uint64_t latency = departure - crossing;
+    uint64_t allowed = bound + system.delays[departure - 1] - system.delays[crossing - 1];
+    worst[origin] = std::max(worst[origin], latency);
+    worst_margin = std::max(worst_margin, static_cast<int64_t>(latency) - static_cast<int64_t>(allowed));
+  }
+  std::printf("latency from the crossing sample to the module link: largest %" PRIu64 " cycles for the first "
+              "digitizer's singles and %" PRIu64 " for the second's, bound I + 49 = %" PRIu64
+              " before held cycles, worst margin %" PRId64 " cycles\n",
+              worst[0], worst[1], bound, worst_margin);
+  if (worst_margin > 0) fail("a single left the module link later than the chain bound");
   return text;
 }
 

@@ -346,6 +346,14 @@ std::string Bench::finish(const CheckOptions& options) {
   }
   if (options.counters) check_counters(options, counts);
   if (options.irq) check_irq();
+
+  // the input is quiet by now, so the baseline in use no longer moves
+  for (int n = 0; n < kChannels; n++) {
+    uint32_t baseline = apb.read(FC_DIG_BASELINE_NOW(n));
+    if (baseline != model.units[n].baseline())
+      fail("channel " + std::to_string(n) + " BASELINE_NOW reads " + std::to_string(baseline) +
+           ", model " + std::to_string(model.units[n].baseline()));
+  }
   h.checker.finish(h.cycle);
   char text[200];
   std::snprintf(text, sizeof text,

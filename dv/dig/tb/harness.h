@@ -30,7 +30,7 @@ struct TestFailure : std::runtime_error {
 
 extern std::string rtl_stop_location;
 
-// ADC samples of every channel for one cycle; a SiPM model or a pulse list plugs in here
+// ADC samples of every channel for one cycle, from a SiPM model or a pulse list
 class SampleSource {
  public:
   virtual ~SampleSource() = default;

@@ -137,7 +137,7 @@ std::string test_cascade_never(const TestArgs& args) {
 }
 
 // DG3: the digitizer is disabled, module time moves on by more than 2^37 LSB, and the cascade is
-// enabled again; the input must wait for a heartbeat and not extend from the stale time
+// enabled again. The input must wait for a heartbeat and not extend from the stale time.
 std::string test_cascade_reenable(const TestArgs& args) {
   Bench bench(args.seed);
   std::mt19937_64 rng(args.seed);

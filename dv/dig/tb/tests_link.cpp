@@ -31,7 +31,7 @@ void enable_all(Bench& bench, const dig::Settings& settings) {
   bench.start(settings, kChannels);
 }
 
-// DG1: long link stalls with correlated multi-channel hits; the sort fills, the channel queues
+// DG1: long link stalls with correlated multi-channel hits. The sort fills, the channel queues
 // overflow, and the link order must hold beat by beat
 std::string test_stall_correlated(const TestArgs& args) {
   Bench bench(args.seed);

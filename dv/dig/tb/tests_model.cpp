@@ -13,7 +13,7 @@ void require(bool condition, const std::string& what) {
   if (!condition) fail("stimulus did not reach " + what);
 }
 
-// model-1: a burst fills the sort buffer with singles that are not before the watermark while the
+// A burst fills the sort buffer with singles that are not before the watermark while the
 // record that holds the watermark down is still at its input or in the collect tree. The earliest
 // crossing is on the channel the round robin serves last, so it arrives behind the others.
 std::string test_model_sort_overflow(const TestArgs& args) {
@@ -41,8 +41,8 @@ std::string test_model_sort_overflow(const TestArgs& args) {
   return summary;
 }
 
-// model-2: the merge releases a local single against the upstream term A while an upstream single
-// between A and that single arrives; it must not follow the local single onto the link
+// The merge releases a local single against the upstream term A while an upstream single
+// between A and that single arrives. It must not follow the local single onto the link.
 std::string test_model_late_same_cycle(const TestArgs& args) {
   Bench bench(args.seed);
   std::mt19937_64 rng(args.seed);
@@ -75,7 +75,7 @@ std::string test_model_late_same_cycle(const TestArgs& args) {
   return bench.finish();
 }
 
-// model-3: after CASCADE_ENABLE rises the upstream term is unknown and A does not count yet, so only
+// After CASCADE_ENABLE rises the upstream term is unknown and A does not count yet, so only
 // the heartbeat term of the late floor keeps an upstream single below the last heartbeat off the link
 std::string test_model_heartbeat_floor(const TestArgs& args) {
   Bench bench(args.seed);

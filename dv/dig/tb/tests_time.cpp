@@ -34,7 +34,7 @@ std::string test_time_load(const TestArgs& args) {
   bench.write(FC_DIG_IRQ_ENABLE, 0xF);
   read_time(bench);
 
-  // applied while disabled; the load takes effect in the cycle after sync
+  // applied while disabled, from the cycle after sync
   const uint64_t first = 0xFFFF'FF00'0000ull;
   bench.write(FC_DIG_TIME_LOAD_LO, static_cast<uint32_t>(first));
   bench.write(FC_DIG_TIME_LOAD_HI, static_cast<uint32_t>(first >> 32));

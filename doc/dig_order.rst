@@ -260,4 +260,5 @@ unless it is counted as dropped, and the heartbeat count.
      - 39
 
 The late drops are upstream singles that waited in the bench's upstream queue behind a full FIFO for
-longer than CASCADE_SKEW.
+longer than CASCADE_SKEW. A cascade input without its late check and a link that leaves the oldest buffered
+single out of the heartbeat time both fail the bench on its first seed.

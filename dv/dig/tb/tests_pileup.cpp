@@ -200,7 +200,51 @@ std::string test_channel_errors(const TestArgs& args) {
   return summary;
 }
 
+// the widest and the narrowest pulse settings, with tracked baselines and a raised input level
+std::string test_channel_extremes(const TestArgs& args) {
+  Bench bench(args.seed);
+  std::mt19937_64 rng(args.seed);
+  const int channels = std::min(kChannels, 8);
+  dig::Settings wide;
+  wide.gate = 63;
+  wide.pre = 7;
+  wide.inspect = 127;
+  wide.cfd_delay = 8;
+  wide.cfd_fraction = 15;
+  wide.pileup_delay = 2;
+  wide.energy_shift = 0;
+  wide.baseline_shift = 7;
+  wide.hysteresis = 4095;
+  bench.start(wide, channels);
+  for (int channel = 0; channel < channels; channel++) bench.pulses.baseline[channel] = 203;
+  bench.random_pulses(rng, channels, 60, bench.h.cycle + 100, 60);
+  bench.run(60 * 60 + 200);
+  bench.settle();
+  bench.set_enable(false);
+  bench.run(50);
+
+  dig::Settings narrow;
+  narrow.gate = 1;
+  narrow.pre = 0;
+  narrow.inspect = 1;
+  narrow.cfd_delay = 1;
+  narrow.cfd_fraction = 1;
+  narrow.pileup_delay = 1;
+  narrow.energy_shift = 15;
+  narrow.baseline_shift = 1;
+  narrow.hysteresis = 0;
+  narrow.pileup_threshold = 4095;
+  bench.write_settings(narrow);
+  bench.set_enable(true);
+  bench.random_pulses(rng, channels, 60, bench.h.cycle + 20, 30);
+  bench.run(60 * 30 + 100);
+  std::string summary = bench.finish();
+  require(total(bench, dig::kTriggers) > 100, "triggers under both settings");
+  return summary;
+}
+
 TestRegistration pileup_pairs("pileup_pairs", test_pileup_pairs);
+TestRegistration channel_extremes("channel_extremes", test_channel_extremes);
 TestRegistration pileup_pairs_reject("pileup_pairs_reject", test_pileup_pairs_reject);
 TestRegistration pileup_rows("pileup_rows", test_pileup_rows);
 TestRegistration cfd_zero("cfd_zero", test_cfd_zero);

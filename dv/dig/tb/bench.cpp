@@ -53,7 +53,12 @@ Bench::Bench(uint64_t seed) : h(seed), apb(h), model(kChannels) {
 int64_t Bench::module_time(uint64_t) const { return static_cast<int64_t>(time_.counter); }
 
 void Bench::reset(unsigned cycles_low) {
-  old_singles.insert(old_singles.end(), link_singles.begin(), link_singles.end());
+  // what left before the reset must still be what the model expects, in order
+  if (!link_singles.empty()) {
+    CheckOptions options;
+    options.cut = true;
+    check_singles(options);
+  }
   link_singles.clear();
   link_heartbeats.clear();
   pending_.clear();
@@ -341,17 +346,24 @@ std::string Bench::finish(const CheckOptions& options) {
   }
   if (options.counters) check_counters(options, counts);
   if (options.irq) check_irq();
+
+  // the input is quiet by now, so the baseline in use no longer moves
+  for (int n = 0; n < kChannels; n++) {
+    uint32_t baseline = apb.read(FC_DIG_BASELINE_NOW(n));
+    if (baseline != model.units[n].baseline())
+      fail("channel " + std::to_string(n) + " BASELINE_NOW reads " + std::to_string(baseline) +
+           ", model " + std::to_string(model.units[n].baseline()));
+  }
   h.checker.finish(h.cycle);
-  char text[160];
+  char text[200];
   std::snprintf(text, sizeof text,
-                "%zu singles (%zu upstream), %zu heartbeats, heartbeat gap up to %llu cycles, %llu records lost",
+                "%zu singles (%zu upstream), %zu heartbeats, heartbeat gap up to %llu cycles, "
+                "%llu records lost, %u upstream late",
                 link_singles.size(), model.upstream.size(), link_heartbeats.size(),
                 static_cast<unsigned long long>(h.checker.max_spacing),
-                static_cast<unsigned long long>(lost_records));
+                static_cast<unsigned long long>(lost_records), counts.global[dig::kDropLate]);
   return text;
 }
-
-std::vector<dig::Single> sorted_singles(const dig::Model& model) { return model.expected(); }
 
 // Singles with equal time and index may leave in either order, so the search passes over
 // expected singles of the same key as the one seen. It also passes over singles that may be lost.
@@ -361,7 +373,7 @@ void Bench::check_singles(const CheckOptions& options) {
   std::vector<uint64_t> missing(kChannels, 0);
   lost_records = 0;
   auto skippable = [&](const dig::Single& single) {
-    return single.optional || (options.queue_losses && single.channel >= 0);
+    return single.optional || options.cut || (options.queue_losses && single.channel >= 0);
   };
   auto lose = [&](size_t index) {
     used[index] = true;
@@ -395,7 +407,12 @@ void Bench::check_singles(const CheckOptions& options) {
     used[k] = true;
     for (size_t j = first; j < k; j++) {
       if (used[j]) continue;
-      if (expected[j].time == actual.time && expected[j].local == local) continue;
+      bool same_key = expected[j].time == actual.time && expected[j].local == local;
+      // only local singles of one key may swap, an upstream one goes first
+      if (same_key && (expected[j].channel < 0 || expected[k].channel < 0))
+        fail("link single " + std::to_string(a) + " " + describe_record(actual) +
+             " overtook " + dig::describe(expected[j]) + " of the same time and index");
+      if (same_key) continue;
       lose(j);
     }
     while (first < expected.size() && used[first]) first++;
@@ -479,9 +496,4 @@ void Bench::check_irq() {
   uint32_t status = apb.read(FC_DIG_IRQ_STATUS);
   if (status != (raw & enable)) fail("IRQ_STATUS is not IRQ_RAW & IRQ_ENABLE");
   if (h.irq != (status != 0)) fail("irq_o does not follow IRQ_STATUS");
-}
-
-uint64_t Bench::raw_time(uint64_t cycle) const {
-  (void)cycle;
-  return time_.counter;
 }

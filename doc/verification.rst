@@ -191,7 +191,7 @@ clean clone. The others ran outside CI on the trees their rows name.
      - no latch, loop, undriven or multiply driven net in any configuration
    * - model self-test, unit testbenches and top-level lists
      - ``make test``
-     - 203 of 207 runs pass, 4 fail as known issues
+     - 204 of 207 runs pass, 3 fail as known issues
    * - SymbiYosys proofs
      - ``make formal``
      - 23 of 23 pass: 16 complete proofs, 1 bounded at 24 cycles, 6 cover runs
@@ -200,7 +200,7 @@ clean clone. The others ran outside CI on the trees their rows name.
      - 96.6 % of lines, 98.0 % of branches, 104 of 109 cover points hit and 5 waived with reasons
    * - one-line mutants
      - ``make mutants``
-     - 27 killed and 3 proved equivalent by eqy, of 30, none waived
+     - 29 killed and 3 proved equivalent by eqy, of 32, none waived
    * - Murphi models of the histogram cache
      - ``make model``
      - 5.69 M and 3.81 M states, no error, 64 s and 162 s

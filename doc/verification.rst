@@ -197,7 +197,8 @@ clean clone. The others ran outside CI on the trees their rows name.
      - 23 of 23 pass: 16 complete proofs, 1 bounded at 24 cycles, 6 cover runs
    * - line, branch and cover-point coverage
      - ``make coverage``
-     - 96.6 % of lines, 98.0 % of branches, 104 of 109 cover points hit and 5 waived with reasons
+     - 96.6 % of lines (1,326 of 1,372), 98.0 % of branches (690 of 704), 109 of 109 cover points
+       hit with the unit testbenches' points merged, none waived
    * - one-line mutants
      - ``make mutants``
      - 29 killed and 3 proved equivalent by eqy, of 32, none waived
@@ -317,14 +318,14 @@ whose table loads are refused at 4 links, and ``link_enable``, which drives 9 li
 size. A top-level run takes a few seconds (``scan_random`` about 2.5 s), so a mutant's cost is
 almost all in its build.
 
-Mutant builds differ from the testbench build in three ways, all to save compiler time. The
-generated C++ is compiled at ``-O1``, Verilator splits its output into files of about 4,000
-statements (``--output-split 4000 --output-split-cfuncs 1000``), and every build goes through
-ccache, which ``.ci/run`` installs, with its store in the build folder. The testbench build gives
-Verilator paths relative to the repository and turns output grouping off, so a mutant generates the
-same C++ as the unmodified design wherever its line does not reach, and only those files are
-compiled again. A fault that changes a declaration in the generated header still recompiles every
-file.
+Mutant builds compile the generated C++ at ``-O1``, and Verilator splits its output into files of
+about 4,000 statements (``--output-split 4000 --output-split-cfuncs 1000``) and leaves out case
+tables (``-fno-table``). Every build goes through ccache, which ``.ci/run`` installs, with its store
+in the build folder. The testbench build gives Verilator paths relative to the repository and turns
+output grouping off, so a mutant generates the same C++ as the unmodified design wherever its line
+does not reach, and only those files are compiled again. A case table is named after its contents
+and declared in the header that every generated file includes, which is why tables are left out. A
+fault that changes another declaration in that header still recompiles every file.
 
 Every task of a run takes one processor, and ``--jobs`` (``JOBS`` under ``make mutants``) of them
 run at once: the equivalence proofs, the unmodified builds, and the rows. The run ends with the

@@ -90,7 +90,7 @@ BLOCKS = {
 # The smallest size at which each top-level test runs unchanged. Mutants of a row whose test is
 # listed are built and run at that size first, and at the full size only if they survive it.
 REDUCED_SIZE = {
-    "cdu": {},
+    "cdu": {"smoke": 4, "table_readback": 4, "list_flush": 4},
     "dig": {},
 }
 
@@ -245,11 +245,12 @@ def regression_tests():
     return entries
 
 
-# Mutant builds compile the generated C++ at -O1, which takes about half the compiler time of the
-# testbench's own -O2. The -O2 comes from -CFLAGS and so follows every optimization variable of
-# verilated.mk except CFG_CXXFLAGS_STD, which is empty here and is appended after it. Smaller
-# output files let ccache reuse every file that a one-line change leaves alone.
-MUTANT_VERILATOR_ARGS = "-MAKEFLAGS CFG_CXXFLAGS_STD=-O1 --output-split 4000 --output-split-cfuncs 1000"
+# Mutant builds compile the generated C++ at -O1. The testbench's own -O2 comes from -CFLAGS and so
+# follows every optimization variable of verilated.mk except CFG_CXXFLAGS_STD, which is empty here
+# and is appended after it. Small output files let ccache reuse every file that a one-line change
+# leaves alone. Case tables are named after their contents and declared in the shared header, which
+# every file includes, so -fno-table keeps a changed case from recompiling them all.
+MUTANT_VERILATOR_ARGS = "-MAKEFLAGS CFG_CXXFLAGS_STD=-O1 --output-split 4000 --output-split-cfuncs 1000 -fno-table"
 
 
 def build_environment(build_jobs, size=0):

@@ -147,9 +147,9 @@ digitizer. Those runs do not fail `make test`, and every other run of the same t
   cache it took 46 min 46 s on 6 cores beside a synthesis run, and 13,465 CPU seconds in all, so
   8 cores cannot bring it below about 28 minutes. The same CPU time on 2 cores means about 112
   minutes, over the 100-minute aim and close to CI's 120-minute limit, and a 2-core run of this tree
-  has not completed. Most of it is the mutant stage (7,689 CPU seconds), whose top-level rows each
+  has not completed. Most of it was the mutant stage (7,689 CPU seconds), whose top-level rows each
   rebuilt the full testbench. Mutant builds now compile at -O1 and recompile only the generated
   files that a fault changes. With `JOBS=3` on a machine shared with layout runs (load 15 to 35),
   `make mutants` took 3,710 CPU seconds for 32 rows, against 5,015 for 30 rows before the change,
-  and its wall time grew from 35 to 52 minutes, because each task now takes one processor. The
-  whole CI run has not been measured since.
+  and its wall time grew from 35 to 52 minutes, as each task now takes one processor and the
+  machine was busier. The whole CI run has not been measured since.

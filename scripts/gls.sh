@@ -1,12 +1,17 @@
 #!/usr/bin/env bash
-# gate-level runs at a reduced link count: one top-level test with the laid-out units as netlists,
-# and the reset check of the whole netlist from unknown state in Icarus
+# gate-level runs at a reduced size: one top-level test with the laid-out units as netlists in the
+# RTL top, the same test on the whole netlist, and the reset check of the whole netlist from
+# unknown state in Icarus
 set -euo pipefail
 root=$(pwd)
 out=$(realpath -m "${1:-build/gls}")
+# smoke drives links 0 to 3, and a build with fewer links refuses their table writes
 links=${GLS_LINKS:-4}
+params=${GLS_PARAMS:-NumLinks=$links,HistCacheLines=8,HistMaxFills=4,HistPendingDepth=8,HistInputDepth=8}
 test=${GLS_TEST:-smoke 1}
+jobs=${JOBS:-3}
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
+libs=$FLOW_HOME/platforms/asap7/lib/NLDM
 mkdir -p "$out/netlists"
 
 # laid-out units as run name, top module and parameters; each top has its shell in dv/gls
@@ -16,7 +21,7 @@ for ((link = 0; link < links; link++)); do units+=("ingress$link:fc_ingress:Link
 synthesize() {
   local name=$1 top=$2 params=$3
   make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" FC_TOP="$top" FC_PARAMS="$params" \
-    WORK_HOME="$out/synth" FLOW_VARIANT="$name" NUM_CORES="${NUM_CORES:-4}" synth \
+    WORK_HOME="$out/synth" FLOW_VARIANT="$name" NUM_CORES="${NUM_CORES:-3}" synth \
     >"$out/synth_$name.log" 2>&1 || { tail -30 "$out/synth_$name.log"; return 1; }
   netlist=$out/synth/results/asap7/fc_cdu/$name/1_2_yosys.v
   [ -f "$netlist" ] || { echo "gls: no synthesized netlist at $netlist"; return 1; }
@@ -58,8 +63,9 @@ done
   for unit in "${units[@]}"; do relative "$out/netlists/${unit%%:*}.v"; done
 } >"$out/mixed.f"
 
+top_params=$(sed 's/^/-G/; s/,/ -G/g' <<<"$params")
 start=$SECONDS
-FILELIST="$out/mixed.f" PARAMS="-GNumLinks=$links" \
+FILELIST="$out/mixed.f" PARAMS="$top_params" JOBS="$jobs" \
   EXTRA_VERILATOR_ARGS="-Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -CFLAGS -DFC_TB_LINKS=$links" \
   dv/tb/build.sh "$out/mixed" >"$out/mixed_build.log" 2>&1 || { tail -30 "$out/mixed_build.log"; exit 1; }
 echo "gls: mixed-level testbench built in $((SECONDS - start)) s"
@@ -70,12 +76,55 @@ grep -q "^PASS $1 $2\$" "$out/mixed_test.log" || { echo "gls: $1 failed on the u
 echo "gls: $1 ran in $((SECONDS - start)) s"
 
 # whole netlist
-synthesize "links$links" fc_cdu "NumLinks=$links"
+synthesize "whole$links" fc_cdu "$params"
+whole=$netlist
 
 # icarus runs the library models as they are, from unknown flip-flop state
 iverilog -g2012 -o "$out/reset.vvp" -DFC_GLS_LINKS="$links" -s fc_gls_reset_tb \
-  dv/gls/fc_gls_reset_tb.sv syn/macros/*.sv "$netlist" \
+  dv/gls/fc_gls_reset_tb.sv syn/macros/*.sv "$whole" \
   "$cells"/asap7sc7p5t_*_RVT_*.v "$cells/empty.v" >"$out/reset_build.log" 2>&1 ||
   { tail -30 "$out/reset_build.log"; exit 1; }
 vvp -n "$out/reset.vvp" | tee "$out/reset.log"
 grep -q "^PASS gls reset" "$out/reset.log" || { echo "gls: control outputs unknown after reset"; exit 1; }
+
+# flat netlist of primitives
+# Verilator did not finish a 4-link netlist of cell instances in 40 minutes, so every
+# combinational cell is replaced by its Liberty function and the hierarchy is flattened into one
+# module. The RAM macros stay instances of their models.
+{
+  echo "read_verilog -sv $root/dv/gls/asap7_flops.v"
+  for group in AO OA SIMPLE INVBUF; do
+    echo "read_liberty -ignore_miss_func $(ls "$libs"/asap7sc7p5t_${group}_RVT_TT_nldm_*.lib*)"
+  done
+  for macro in "$root"/syn/macros/*.sv; do
+    echo "read_liberty -lib $libs/$(basename "$macro" .sv).lib"
+  done
+  echo "read_verilog $whole"
+  echo "hierarchy -check -top fc_cdu"
+  echo "setattr -mod -unset keep_hierarchy *"
+  echo "proc"
+  echo "flatten -noscopeinfo"
+  echo "opt_clean -purge"
+  echo "stat"
+  echo "write_verilog -noattr $out/flat.v"
+} >"$out/flat.ys"
+start=$SECONDS
+yosys -q -l "$out/flat.log" "$out/flat.ys" >/dev/null || { tail -30 "$out/flat.log"; exit 1; }
+echo "gls: flat netlist written in $((SECONDS - start)) s"
+
+# the netlist has no internal signals for the testbench probes, so they are left out. The C++ of
+# the flat module is compiled without optimization, which shortens the build most and costs a
+# short test little.
+model=$(ls dv/model/*.cpp | grep -v selftest)
+start=$SECONDS
+verilator --cc --exe --build -O1 -j "$jobs" --output-split 20000 --top-module fc_cdu \
+  -Wno-fatal -Wno-lint -Wno-style -Mdir "$out/whole" -o "$out/whole/fc_tb" \
+  -CFLAGS "-std=c++17 -DVL_USER_STOP -DFC_TB_LINKS=$links -I$root/dv/tb -I$root/dv/model -I$root/sw" \
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+  "$out/flat.v" syn/macros/*.sv dv/tb/*.cpp $model >"$out/whole_build.log" 2>&1 ||
+  { tail -30 "$out/whole_build.log"; exit 1; }
+echo "gls: whole-netlist testbench built in $((SECONDS - start)) s"
+start=$SECONDS
+"$out/whole/fc_tb" +test="$1" +seed="$2" +links="$links" | tee "$out/whole_test.log"
+grep -q "^PASS $1 $2\$" "$out/whole_test.log" || { echo "gls: $1 failed on the whole netlist"; exit 1; }
+echo "gls: $1 ran in $((SECONDS - start)) s"

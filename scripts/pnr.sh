@@ -15,6 +15,8 @@ runs=(
   "rst_sync:fc_rst_sync:"
   "coinc_prompt:fc_coinc_prompt:"
   "coinc_delayed:fc_coinc_delayed:"
+  "coinc_hold:fc_coinc_hold:"
+  "coinc_former:fc_coinc_former:"
   "hist8:fc_hist:Lines=8,MaxFills=4,PendingDepth=8,InputDepth=8"
   "calib2:fc_calib:NumLinks=2"
   "csr2:fc_csr:NumLinks=2"

@@ -40,5 +40,13 @@ export HOLD_SLACK_MARGIN = 20
 export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
 
+# the macros of these units leave the macro placer no valid tiling at 40 percent
+FC_UTIL_fc_calib = 25
+FC_UTIL_fc_coinc_hold = 25
 export CORE_UTILIZATION = $(or $(FC_UTIL_$(FC_TOP)),40)
 export PLACE_DENSITY = 0.50
+
+# a core sized by utilization around the two synchronizer flops has rows shorter than one
+# flip-flop, so that top gets a long, thin core of two rows instead
+FC_ASPECT_fc_rst_sync = 0.1
+export CORE_ASPECT_RATIO = $(or $(FC_ASPECT_$(FC_TOP)),1)

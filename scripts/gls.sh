@@ -42,8 +42,8 @@ combinational=$(ls "$cells"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_*.v)
 # nor with the netlist of another link
 replaced=()
 for unit in "${units[@]}"; do
-  IFS=: read -r name top params <<<"$unit"
-  synthesize "$name" "$top" "$params"
+  IFS=: read -r name top unit_params <<<"$unit"
+  synthesize "$name" "$top" "$unit_params"
   perl -0777 -pe 'my %own = map { $_ => 1 } /^module\s+(\\\S+|\w+)/mg;
     s/^(\s*(?:module\s+)?)(\\?)(\S+?)(?=[\s(])/$1 . $2 . ($own{"$2$3"} ? "'"$name"'_" : "") . $3/mge' \
     "$netlist" >"$out/netlists/$name.v"

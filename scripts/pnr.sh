@@ -19,7 +19,9 @@ runs=(
   "coinc_former:fc_coinc_former:"
   "hist8:fc_hist:Lines=8,MaxFills=4,PendingDepth=8,InputDepth=8"
   "calib2:fc_calib:NumLinks=2"
-  "csr2:fc_csr:NumLinks=2"
+  "csr_switch:fc_csr_switch:"
+  "csr_irq:fc_csr_irq:"
+  "csr_table:fc_csr_table:"
 )
 selected=${PNR_RUNS:-$(printf '%s\n' "${runs[@]}" | cut -d: -f1)}
 

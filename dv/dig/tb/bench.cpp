@@ -329,7 +329,13 @@ Snapshot Bench::snapshot() {
 std::string Bench::finish(const CheckOptions& options) {
   settle();
   set_enable(false);
-  h.steps(200);
+
+  // singles far behind a long stall can still need heartbeats to reach them after the disable
+  uint64_t limit = h.cycle + 50000;
+  do {
+    h.step();
+    if (h.cycle > limit) fail("link still busy 50,000 cycles after the disable");
+  } while (h.cycle - h.last_beat_cycle < 200);
   counts = Snapshot();
   if (options.counters) counts = snapshot();
 

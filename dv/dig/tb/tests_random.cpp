@@ -22,7 +22,7 @@ dig::Settings random_settings(std::mt19937_64& rng) {
   settings.pileup_reject = rng() % 4 == 0;
   settings.energy_shift = rng() % 6;
   settings.baseline_shift = rng() % 3 == 0 ? 0 : 1 + rng() % 5;
-  settings.heartbeat_interval = 4 + rng() % 9;
+  settings.heartbeat_interval = 1 + rng() % 12;
   settings.time_offset = static_cast<int32_t>(rng() % 40000) - 20000;
   return settings;
 }
@@ -62,6 +62,8 @@ void run_segment(Bench& bench, std::mt19937_64& rng, uint64_t cycles, bool casca
     bench.pulses.baseline[channel] = static_cast<uint16_t>(196 + offset);
   }
   bench.h.sink.set_random(0.75 + 0.25 * (rng() % 100) / 100.0);
+  for (uint64_t at = bench.h.cycle + rng() % 2000; at < bench.h.cycle + cycles; at += 1000 + rng() % 3000)
+    bench.h.sink.stall(at, at + 20 + rng() % 400);
   if (cascade) {
     CascadeDriver& driver = bench.h.cascade;
     driver.gap_fraction = 0.2;

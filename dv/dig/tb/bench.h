@@ -18,7 +18,7 @@ struct Snapshot {
 };
 
 struct CheckOptions {
-  // records may be lost to full channel queues, which the counters must then account for
+  // records may be lost to full queues or a full sort buffer, which the counters account for
   bool queue_losses = false;
   // a reset cut the run short, so any expected single may be missing
   bool cut = false;

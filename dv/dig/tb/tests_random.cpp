@@ -71,6 +71,7 @@ void run_segment(Bench& bench, std::mt19937_64& rng, uint64_t cycles, bool casca
     int64_t now = static_cast<int64_t>(bench.now_time());
     driver.start(now + driver.offset);
     bench.random_upstream(rng, now, static_cast<int>(cycles * 256 / (70 * kNs)), 70 * kNs, 0);
+    if (rng() % 2) driver.inject((uint64_t{2} << 62) | (rng() & dig::kTimeMask));
   }
   double rate = 0.04 + 0.08 * (rng() % 100) / 100.0;
   add_traffic(bench, rng, bench.h.cycle + 20, cycles, rate);
@@ -90,7 +91,23 @@ std::string test_random_mix(const TestArgs& args) {
 
   bench.h.cascade = CascadeDriver();
   run_segment(bench, rng, cycles, rng() % 2 == 0);
-  bench.run(cycles);
+
+  // snapshots in traffic never run backward, and the final counts still match the model
+  Snapshot previous = bench.snapshot();
+  for (uint64_t done = 0; done < cycles; done += cycles / 4) {
+    bench.run(cycles / 4);
+    Snapshot next = bench.snapshot();
+    for (int i = 0; i < dig::kGlobalCounts; i++) {
+      if (next.global[i] < previous.global[i]) fail("global counter " + std::to_string(i) + " fell");
+    }
+    for (int n = 0; n < kChannels; n++) {
+      for (int j = 0; j < dig::kChannelCounts; j++) {
+        if (next.channel[n][j] < previous.channel[n][j])
+          fail("channel " + std::to_string(n) + " counter " + std::to_string(j) + " fell");
+      }
+    }
+    previous = next;
+  }
   CheckOptions options;
   options.queue_losses = true;
   return bench.finish(options);

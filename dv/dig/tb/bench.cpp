@@ -406,7 +406,8 @@ void Bench::check_singles(const CheckOptions& options) {
       if (!same_key && !skippable(candidate)) break;
     }
     if (!found) {
-      std::string want = k < expected.size() ? dig::describe(expected[k]) : "nothing more";
+      size_t next = k < expected.size() ? k : first;
+      std::string want = next < expected.size() ? dig::describe(expected[next]) : "nothing more";
       fail("link single " + std::to_string(a) + " " + describe_record(actual) + " (" +
            hex(actual.data) + "), model expects " + want);
     }

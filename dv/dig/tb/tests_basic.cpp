@@ -95,9 +95,16 @@ std::string test_reset_access(const TestArgs& args) {
   bench.h.steps(3);
   bench.reset(5);
   release = bench.h.release_cycle;
+
+  // an upstream beat waiting at the release is taken in the first cycle after it, and discarded
+  size_t taken = bench.h.cascade.log.size();
+  bench.h.cascade.start(0);
   bench.h.steps(2);
   ApbResult first = bench.write(FC_DIG_HYSTERESIS, 20);
   if (first.cycle != release + 3) fail("first write after a reset in traffic was late");
+  if (bench.h.cascade.log.size() <= taken || bench.h.cascade.log[taken].cycle != release + 2)
+    fail("cascade beat not taken in the first cycle after release");
+  bench.h.cascade.stop();
   expect_read(bench, FC_DIG_HYSTERESIS, 20, "HYSTERESIS");
   expect_read(bench, FC_DIG_CONTROL, 0, "CONTROL after reset");
 

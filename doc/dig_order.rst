@@ -180,15 +180,20 @@ Each remaining guard was removed from a copy of the model to see the counterexam
        in the output buffer, 9 steps
      - ``heartbeat_buffered``
 
-Four guards were not shown necessary at this size, and the RTL keeps each of them. A record waits
-in a collect node or in the interpolation stage only behind a full sort buffer, and at three records
-that buffer releases and takes the waiting record in the same cycle, so the held record's time in
-the watermark of either stage (DG1) was never needed. Three input cycles are too few to toggle the
-cascade between heartbeats and upstream singles, so the heartbeat term of L was never needed either.
-The merge heads in the heartbeat time were not needed because the sort's watermark already covers
-its head and no upstream single waited in the FIFO while the term passed it. The RTL checks these
-with assertions (``node_wmark_bound``, ``collect_out_bound``, ``casc_push_above_late``,
-``link_buffer_above_heartbeat``), and the ordering unit bench checks the link contract.
+At this size a record waits in a collect node or in the interpolation stage only behind a full sort
+buffer, and at three records that buffer releases and takes the waiting record in the same cycle, so
+the held record's time in either stage's watermark (DG1) is never needed. A local-only variant of
+the same file (``MaxLocal`` 5, ``MaxCascade`` 0, ``MaxToggles`` 0, four input cycles) reaches those
+stalls. It passes with 901,500 states in 105 s on one thread. Without the held record's time in the
+interpolation stage the watermark invariant fails in 8 steps already at four local records, and
+without it in the node it fails in 8 steps at five.
+
+Two guards were not shown necessary, and the RTL keeps both. Three input cycles are too few to
+toggle the cascade between heartbeats and upstream singles, so the heartbeat term of L is never
+needed. The merge heads in the heartbeat time are not needed because the sort's watermark already
+covers its head and no upstream single waits in the FIFO while the term passes it. The RTL checks
+these with assertions (``casc_push_above_late``, ``link_buffer_above_heartbeat``), and the ordering
+unit bench checks the link contract.
 
 The table margin shows only in the earlier version. With strict releases the model's correction of
 one time unit is no larger than the step that strictness leaves, so removing the margin no longer

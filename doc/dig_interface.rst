@@ -186,7 +186,10 @@ The first heartbeat falls due in the first cycle in which ``ENABLE`` is set, and
 ``HEARTBEAT`` cycles after each due cycle, whether or not the previous one has been sent. A due
 heartbeat is presented in the cycle after it falls due, or once the beat presented then has been
 accepted, ahead of any buffered single. At most one heartbeat waits, so a heartbeat that falls due
-while another waits is merged with it and nothing is queued behind a stalled link.
+while another waits is merged with it and nothing is queued behind a stalled link. Because a due
+heartbeat goes first, an interval of a few cycles leaves a link under back-pressure little room for
+singles, and the queues then overflow. Intervals of 8 to 12 cycles are intended, and 1 to 7 are
+accepted for tests.
 
 A heartbeat takes its time when it is first presented and holds it while it waits. The time is the
 lowest time the digitizer can still send: the minimum of the oldest single in the 8-entry output

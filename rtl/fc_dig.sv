@@ -92,6 +92,7 @@ module fc_dig
   logic                           merged_ready;
   dig_single_t                    merged_single;
   wmark_t                         merged_floor;
+  wmark_t                         link_floor;
   wmark_t                         heartbeat_time;
   casc_count_t                    casc_count;
   logic                           heartbeat_sent;
@@ -201,6 +202,40 @@ module fc_dig
       .count_o         (casc_count)
   );
 
+  // The watermarks carry the old time base through the pipeline for about 20 cycles after a time
+  // load or an offset change, so the link's floor is held unknown for 32 cycles, as after reset, and
+  // a link enabled meanwhile sends neither a heartbeat nor a single of the old base.
+  localparam int unsigned SettleCycles = 32;
+
+  logic signed [DigTimeOffsetW-1:0] offset_q;
+  logic                             offset_changed;
+  logic        [               5:0] settle_q;
+
+  assign offset_changed = cfg.time_offset != offset_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      offset_q <= '0;
+      settle_q <= '0;
+    end else begin
+      offset_q <= cfg.time_offset;
+      if (time_status.applied) begin
+        settle_q <= 6'(SettleCycles);
+      end else if (offset_changed) begin
+        settle_q <= 6'(SettleCycles - 1);
+      end else if (settle_q != '0) begin
+        settle_q <= settle_q - 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    link_floor = merged_floor;
+    if (offset_changed || settle_q != '0) begin
+      link_floor.valid = 1'b0;
+    end
+  end
+
   fc_dig_link u_link (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
@@ -209,7 +244,7 @@ module fc_dig
       .in_valid_i      (merged_valid),
       .in_ready_o      (merged_ready),
       .in_i            (merged_single),
-      .in_floor_i      (merged_floor),
+      .in_floor_i      (link_floor),
       .link_tvalid_o   (link_valid),
       .link_tready_i   (link_tready_i),
       .link_tdata_o    (link_tdata_o),
@@ -255,6 +290,10 @@ module fc_dig
   assign link_tvalid_o = link_valid && rst_n;
 
   `FC_ASSERT_HANDSHAKE(link, link_tvalid_o, link_tready_i, link_tdata_o)
+  `FC_ASSERT(no_heartbeat_in_floor_hold,
+             !link_floor.valid && link_valid && link_tdata_o[BeatW-1-:2] == BeatHeartbeat |-> $past
+             (link_valid && !link_tready_i))
+  `FC_COVER(cov_time_step_hold, settle_q != '0 && cfg.enable)
 
 `ifndef SYNTHESIS
   ports_quiet_in_reset :

@@ -137,9 +137,11 @@ A ``TIME_ARM``, ``TIME_LOAD`` or ``CONTROL`` write that completes in cycle k is 
 A time load or a change of ``TIME_OFFSET`` moves every later time, so software changes them only
 while the digitizer is disabled and the singles of the previous run have left the link, and then
 restarts the Fuchu-CDU link. The watermarks need about 20 cycles to carry the new times through the
-pipeline, so software sets ``ENABLE`` no earlier than 32 cycles after the reset release, after the
-``sync_i`` that applied a load, and after a ``TIME_OFFSET`` write. Set earlier, the first heartbeat
-waits off its schedule or carries a time of the old base.
+pipeline, so the merge floor is unknown in the 32 cycles after the reset release, in cycles k + 1 to
+k + 32 after a ``sync_i`` in cycle k that applies a load, and in cycles w + 1 to w + 32 after a write
+that changes ``TIME_OFFSET`` completes in cycle w. A write of the same ``TIME_OFFSET`` value starts no
+such wait. While the floor is unknown the link sends neither a heartbeat nor a single, so ``ENABLE``
+may be set at any time. A heartbeat already presented is still sent.
 
 Link output
 -----------
@@ -196,16 +198,19 @@ lowest time the digitizer can still send: the minimum of the oldest single in th
 buffer and the merge floor (see :doc:`dig_processing`, section Merge), raised to the time of the
 last beat sent if it is lower, and limited to that time plus 2^14 - 1, where only beats sent since
 ``ENABLE`` last rose count. While the merge floor is unknown, no heartbeat is presented and the due
-heartbeat waits. The floor is unknown after reset until the watermarks have passed the pipeline, in
-the cycle in which the cascade input becomes active, and while the cascade's term has not started.
+heartbeat waits. The floor is unknown in the waits after a reset, a load or a ``TIME_OFFSET`` change
+(see Time), in the cycle in which the cascade input becomes active, and while the cascade's term has
+not started.
 No single is sent after a rise of ``ENABLE`` before its first heartbeat.
 
-When the oldest buffered single is 2^14 LSB or more above the last beat sent, the link presents a
-heartbeat in its place, outside the schedule, and repeats this until the single can follow. This
-only happens after the link has been held off for more than about 64 cycles.
+A bridging heartbeat is placed before any single that is 2^14 LSB or more above the last beat sent.
+It is presented in the single's place, outside the schedule, with the limited time above, and the
+link repeats this until the single can follow. A long stall of the link can cause it, and so can a
+jump of the watermark when a record that held it back arrives.
 
-Clearing ``ENABLE`` stops the schedule. A heartbeat already presented is still sent, and singles
-still in the pipeline are sent without heartbeats.
+Clearing ``ENABLE`` stops the schedule, so no heartbeat falls due. A heartbeat already presented is
+still sent, and singles still in the pipeline are sent with bridging heartbeats where they are needed,
+until the output is empty.
 
 Cascade input
 -------------
@@ -230,8 +235,9 @@ kind (single, heartbeat or reserved), and the first rule that applies decides it
 #. Any other single is written to the FIFO.
 
 The upstream term U is what the merge and the heartbeat use in place of the upstream digitizer's
-future singles. Let t_a be the module time in the cycle the input became active, S the value of
-``CASCADE_SKEW`` and A the module time less S, which counts only once A has reached t_a. U is the
+future singles. Let S be the value of ``CASCADE_SKEW`` and A the module time plus ``TIME_OFFSET``
+less S, so that A is in single time like P. Let t_a be the value of module time plus ``TIME_OFFSET``
+in the cycle the input became active. A counts only once it has reached t_a. U is the
 later of P and A. While both are invalid, U is unknown and the merge waits. A dead or absent
 upstream digitizer therefore holds the link for at most S of module time after the input becomes
 active, and afterward the digitizer runs with U trailing module time by S.
@@ -293,8 +299,8 @@ and every cycle with ``link_tready_i`` low adds one cycle.
 
 With the largest ``INSPECT`` of 127 a chain of 16 digitizers presents every single within 400
 cycles (1.600 us) of its crossing sample. The upstream term of the k-th digitizer then trails module
-time by at most (I + 46 + 16 (k - 2)) x 256 LSB, which the default ``CASCADE_SKEW`` of 128,000 LSB
-covers for every chain of up to 16 digitizers.
+time plus ``TIME_OFFSET`` by at most (I + 46 + 16 (k - 2)) x 256 LSB, which the default
+``CASCADE_SKEW`` of 128,000 LSB covers for every chain of up to 16 digitizers at any ``TIME_OFFSET``.
 
 Configuration registers
 -----------------------
@@ -587,7 +593,6 @@ Software sequence
 
 After reset, software writes the global settings, loads the fine-time table (see
 :doc:`dig_processing`, section Fine-time table), sets each channel's threshold, baseline, crystal
-index and enable, and arms a time load. At least 32 cycles after the common ``sync_i`` it sets
-``ENABLE``, and
+index and enable, and arms a time load. After the common ``sync_i`` it sets ``ENABLE``, and
 ``CASCADE_ENABLE`` on every digitizer that has an upstream neighbour. To end a run it clears
 ``ENABLE`` and waits for the link to go quiet.

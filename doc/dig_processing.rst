@@ -64,14 +64,16 @@ with D and F from ``CFD``. The pile-up differentiator is the 14-bit signed p[n] 
 It has its own short delay E, because with the CFD delay it would stay high for D samples after
 every edge and hide a second pulse.
 
-A pile-up edge is a rise of p by at least the ``PILEUP`` threshold above the lowest value it has
-reached since it last peaked, so that a second pulse is seen while p is still high from the first
-one or on its falling tail. The detector keeps a 14-bit signed reference level v and a phase, rising
-or falling. For each sample n:
+A pile-up edge is a rise of p by at least the ``PILEUP`` threshold above a valley that follows the
+lowest value of p since it last peaked, so that a second pulse is seen while p is still high from
+the first one or on its falling tail. The valley relaxes toward zero by an eighth in every sample,
+faster than the 9.5 % per sample of a 40 ns tail, so the slow recovery of a pulse's own tail makes no
+edge. The detector keeps a 14-bit signed valley v and a phase, rising or falling. For each sample n:
 
 * While the channel is not active, the detector is falling and v[n] = p[n].
-* Falling, a pile-up edge is at sample n when the 15-bit signed p[n] - v[n - 1] >= ``PILEUP``. The
-  detector then turns rising with v[n] = p[n]. Without an edge, v[n] = min(v[n - 1], p[n]).
+* Falling, the relaxed valley is the 14-bit signed u = v[n - 1] - (v[n - 1] >> 3). A pile-up edge
+  is at sample n when the 15-bit signed p[n] - u >= ``PILEUP``, and the detector then turns rising
+  with v[n] = p[n]. Without an edge, v[n] = min(p[n], u).
 * Rising, v[n] = p[n]. The detector turns falling at the first sample with p[n] < p[n - 1], and no
   edge can be at that sample.
 
@@ -90,13 +92,15 @@ pulse at a time. For each sample n at which the channel is active, the rules bel
    edge is at n while the channel is disarmed. It is flagged as sitting on a tail if s[n - 4] >=
    ``THRESHOLD - HYSTERESIS``, because a sample that far before the trigger is normally on the
    baseline.
-#. A pulse in progress with n <= g (inside its gate) that sees a pile-up edge at n, with n - t > 2,
-   is flagged, and the edge is counted as a pile-up loss. The second pulse makes no record.
+#. A pulse in progress with n <= g (inside its gate) that sees a pile-up edge at n, or a trigger
+   firing at n, with n - t > 2, is flagged, and the edge is counted as a pile-up loss. The second
+   pulse makes no record.
 #. A pulse in progress with n > g (after its gate) is flagged and completes at n if the trigger fires
    at n or a pile-up edge is at n with n - t > 2. A new pulse, also flagged, starts at t = n.
 
-Pile-up edges in the two samples after the trigger are ignored, because they belong to the pulse's
-own rise. The trigger does not start a pulse inside a gate. After the gate the trigger is often
+Pile-up edges and triggers in the two samples after the trigger are ignored, because they belong
+to the pulse's own rise. A trigger inside the gate, which needs the first pulse to have fallen below
+the re-arm level, counts like a pile-up edge and does not start a pulse. After the gate the trigger is often
 still disarmed by the first pulse's tail, and rule 4 then lets the pile-up edge start the second
 pulse's own record, with its own window and gate. A pulse that starts more than I samples after the
 first one is not flagged by these rules, though it may sit on the tail (rule 2).
@@ -235,8 +239,9 @@ drops the latest of the 33, which may be the new one. The drop is counted in ``C
 Merge
 ~~~~~
 
-The merge takes the local stream from the sort and the upstream stream from the cascade FIFO. Each
-side offers its head, or with no head its term: the sort's watermark on the local side, and U (see
+The merge takes the local stream from the sort and the upstream stream from the cascade FIFO. The
+local head is the sort's released head, and an unreleased buffer head is not a head of the merge.
+Each side offers its head, or with no head its term: the sort's watermark on the local side, and U (see
 :doc:`dig_interface`, section Cascade input) on the upstream side. The upstream side is absent while
 the cascade input is not active and its FIFO is empty. Keys compare by time, then local crystal
 index, and an upstream single goes first on equal keys.

@@ -70,6 +70,7 @@ module fc_dig_channel
   logic signed  [         PileupW-1:0] pileup_q;
   logic signed  [         PileupW-1:0] level_q;
   logic signed  [           RiseW-1:0] climb;
+  logic signed  [         PileupW-1:0] relaxed;
   logic signed  [           RiseW-1:0] pileup_limit;
   level_t                              threshold_level;
   logic                                rising_q;
@@ -163,7 +164,8 @@ module fc_dig_channel
   assign fire = active && armed_q && (signal >= $signed({1'b0, chan_cfg_i.threshold}));
   assign pileup_diff = (pulse_cfg_i.pileup_delay == PileupDelayW'(2)) ? signal - signal_q[1] :
       signal - signal_q[0];
-  assign climb = RiseW'(pileup_diff) - RiseW'(level_q);
+  assign relaxed = level_q - (level_q >>> 3);
+  assign climb = RiseW'(pileup_diff) - RiseW'(relaxed);
   assign pileup_limit = RiseW'({1'b0, pulse_cfg_i.pileup_threshold});
   assign edge_seen = active && !rising_q && (climb >= pileup_limit);
   assign on_tail = level_t'(signal_q[TailLookback-1]) >= rearm_level;
@@ -177,7 +179,7 @@ module fc_dig_channel
   assign in_gate = state_q == ChanGate;
   assign first_start = active && !ongoing && (fire || (edge_seen && !armed_q));
   assign second_start = ongoing && !in_gate && (fire || (edge_seen && (age > PulseAgeW'(PileupBlank))));
-  assign loss = ongoing && in_gate && edge_seen && (age > PulseAgeW'(PileupBlank));
+  assign loss = ongoing && in_gate && (edge_seen || fire) && (age > PulseAgeW'(PileupBlank));
   assign start = first_start || second_start;
   assign finish = active && in_pulse && (expire || second_start);
 
@@ -262,7 +264,7 @@ module fc_dig_channel
     end
   end
 
-  // pile-up detector, rising after an edge until p falls, then tracking the lowest p
+  // pile-up detector, rising after an edge until p falls, then a valley relaxing toward zero
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       level_q  <= '0;
@@ -276,8 +278,8 @@ module fc_dig_channel
     end else if (edge_seen) begin
       level_q  <= pileup_diff;
       rising_q <= 1'b1;
-    end else if (pileup_diff < level_q) begin
-      level_q <= pileup_diff;
+    end else begin
+      level_q <= (pileup_diff < relaxed) ? pileup_diff : relaxed;
     end
   end
 

@@ -86,7 +86,8 @@ class ChannelModel {
     s_.push_back(sn);
     c_.push_back(16 * at(s_, n - cfg.delay) - cfg.fraction * sn);
     const int pileup = sn - at(s_, n - cfg.pileup_delay);
-    const bool edge = active && !rising_ && pileup - level_ >= cfg.pileup_threshold;
+    const int relaxed = level_ - (level_ >> 3);
+    const bool edge = active && !rising_ && pileup - relaxed >= cfg.pileup_threshold;
     if (!active) {
       rising_ = false;
       level_ = pileup;
@@ -97,7 +98,7 @@ class ChannelModel {
       rising_ = true;
       level_ = pileup;
     } else {
-      level_ = std::min(level_, pileup);
+      level_ = std::min(relaxed, pileup);
     }
     last_pileup_ = pileup;
     const bool fire = active && armed_ && sn >= cfg.threshold;
@@ -117,7 +118,7 @@ class ChannelModel {
         const int64_t gate_end = start_ + pulse_.gate - pulse_.pre - 1;
         const int64_t age = n - start_;
         if (n <= gate_end) {
-          if (edge && age > 2) {
+          if ((edge || fire) && age > 2) {
             flag_ = true;
             counts[kPileupLoss]++;
           }

@@ -392,3 +392,120 @@ known-issues list says so.
        cycle later, a cycle before the earliest new arm can reach it. Both, and the state that an
        accepted cancel leaves, are now asserted. No fault was found.
      - ``switch_cancel_rearm``, ``switch_cancel_race``
+
+Detector-module digitizer
+-------------------------
+
+The plan of the digitizer was reviewed in the same way before its design began. Rows from DG9 on come
+from the review of the changed plan, which is the specification in :doc:`dig_interface`,
+:doc:`dig_processing` and :doc:`dig_order`. Tests are named as in ``dv/tests/cases/dig/`` or by their
+unit testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DG1
+     - The local watermark left out records inside the collect tree and the divider. With the link
+       stalled, the sort full and a record held in a tree node, a channel's watermark rises past it
+       and the sort releases a later single first, so the link goes backward.
+     - serious
+     - Every stage from the channel queue to the sort registers the minimum of its inputs'
+       watermarks and the times of the records it holds.
+     - ``stall_correlated``, ordering unit testbench, channel unit testbench (watermark bound)
+   * - DG2
+     - The heartbeat time left out the output buffer. Singles buffered behind a stalled link lie below
+       a heartbeat taken from the watermarks, and the receiver extends them a whole wrap late.
+     - serious
+     - The heartbeat takes the minimum of the oldest buffered single, the merge heads and both
+       watermarks when presented, holds it while it waits, and never goes below the last beat sent.
+     - ``heartbeat_buffered``, link-contract checker on every test
+   * - DG3
+     - A silent or absent cascade froze the heartbeats or stopped the link, and a re-enable extended
+       singles from a stale time.
+     - serious
+     - After ``CASCADE_SKEW`` of lag, or of no first heartbeat, the upstream term follows module time
+       less the skew. Disabling clears the cascade's time reference.
+     - ``cascade_stop``, ``cascade_never``, ``cascade_reenable``
+   * - DG4
+     - ``TIME_OFFSET`` could be written while enabled, and a lowered offset sent a single below an
+       earlier heartbeat.
+     - serious
+     - ``TIME_OFFSET`` is refused with ``pslverr`` while enabled, with ``CFD`` and ``PULSE``.
+     - ``settings_refused``
+   * - DG5
+     - A pulse on the tail of another never triggered, because the trigger re-arms only when the tail
+       has fallen below the re-arm level.
+     - serious
+     - After the gate a pile-up edge ends the first pulse and starts the second pulse's own record.
+       An edge that cannot become a record is counted.
+     - ``pileup_pairs`` (0 to twice ``INSPECT``), ``pileup_tail_pair``, channel unit testbench
+       (``pairs``, ``tails``)
+   * - DG6
+     - The pile-up differentiator shared the CFD delay, so for D of 3 or more it hid a second pulse
+       for D samples after every edge.
+     - serious
+     - The differentiator has its own delay E of 1 or 2.
+     - ``pileup_pairs`` over every D and E, ``targets_pileup_d1`` to ``targets_pileup_d8``
+   * - DG7
+     - A heartbeat interval of 16 cycles left no slack, so one stall cycle put heartbeats 68 ns apart.
+     - minor
+     - The interval is at most 12 cycles and is counted from the due time.
+     - ``heartbeat_spacing``
+   * - DG8
+     - The fraction could reach 1.0 when c is exactly 0 at a sample, which 8 bits cannot hold.
+     - minor
+     - The crossing is the first m with c[m - 1] <= 0 < c[m].
+     - ``cfd_zero``, channel unit testbench (``zero``)
+   * - DG9
+     - The valley-relative pile-up edge fired on the recovery of a pulse's own 40 ns tail, so every
+       isolated pulse above about 10 ``PILEUP`` was flagged, or dropped in reject mode, and a real
+       second pulse on that tail was then missed.
+     - critical
+     - The valley relaxes toward zero by an eighth every sample, faster than the tail recovers.
+     - ``pileup_isolated``, ``pileup_isolated_reject``, ``pileup_tail_pair``, channel unit testbench
+   * - DG10
+     - A trigger that fired inside the gate, with no pile-up edge, was dropped without a trace, so the
+       first pulse was sent unflagged with the second pulse in its energy.
+     - minor
+     - A trigger inside the gate counts like a pile-up edge, flags the pulse and counts a loss.
+     - ``pileup_retrigger``, channel unit testbench
+   * - DG11
+     - Setting ``ENABLE`` in the cycle of a load's ``sync_i`` or soon after it sent a first heartbeat
+       of the old time base, and the receiving link dropped the new singles as backward.
+     - minor
+     - The merge floor is unknown for 32 cycles after an applied load or a ``TIME_OFFSET`` change, as
+       after reset, so no heartbeat or single leaves before the new times have reached it.
+     - ``enable_after_load``, ``enable_after_offset``
+   * - DG12
+     - Singles draining after ``ENABLE`` fell were sent without bridging heartbeats, so a stall across
+       the disable gave a forward step of 2^14 LSB or more.
+     - minor
+     - Bridging heartbeats continue while singles drain after a disable.
+     - ``stall_across_disable``
+   * - DG13
+     - The page tied bridging heartbeats to long stalls, but a watermark jump also causes them, so a
+       model written from it predicted the heartbeat count wrongly.
+     - minor
+     - The page states the rule itself: a bridging heartbeat goes before any single 2^14 LSB or more
+       above the last beat sent.
+     - ``bridge_after_jump``
+   * - DG14
+     - The upstream term compared single time with module time less ``CASCADE_SKEW``, so a negative
+       ``TIME_OFFSET`` below about -26,000 LSB put a chain of 16 past the default skew and live
+       upstream singles were dropped as late.
+     - minor
+     - A is module time plus ``TIME_OFFSET`` less ``CASCADE_SKEW``, in single time like P.
+     - ``cascade_offset_skew``
+   * - DG15
+     - The merge rules did not say that the local head is the sort's released head. A model using the
+       buffer head released an upstream single ahead of a local single still to come.
+     - minor
+     - The local head is the sort's released head, and with none the local side offers the sort's
+       watermark.
+     - ``merge_unreleased_head``, ordering unit testbench

@@ -329,7 +329,13 @@ Snapshot Bench::snapshot() {
 std::string Bench::finish(const CheckOptions& options) {
   settle();
   set_enable(false);
-  h.steps(200);
+
+  // singles far behind a long stall can still need heartbeats to reach them after the disable
+  uint64_t limit = h.cycle + 50000;
+  do {
+    h.step();
+    if (h.cycle > limit) fail("link still busy 50,000 cycles after the disable");
+  } while (h.cycle - h.last_beat_cycle < 200);
   counts = Snapshot();
   if (options.counters) counts = snapshot();
 
@@ -400,7 +406,8 @@ void Bench::check_singles(const CheckOptions& options) {
       if (!same_key && !skippable(candidate)) break;
     }
     if (!found) {
-      std::string want = k < expected.size() ? dig::describe(expected[k]) : "nothing more";
+      size_t next = k < expected.size() ? k : first;
+      std::string want = next < expected.size() ? dig::describe(expected[next]) : "nothing more";
       fail("link single " + std::to_string(a) + " " + describe_record(actual) + " (" +
            hex(actual.data) + "), model expects " + want);
     }

@@ -22,7 +22,7 @@ dig::Settings random_settings(std::mt19937_64& rng) {
   settings.pileup_reject = rng() % 4 == 0;
   settings.energy_shift = rng() % 6;
   settings.baseline_shift = rng() % 3 == 0 ? 0 : 1 + rng() % 5;
-  settings.heartbeat_interval = 4 + rng() % 9;
+  settings.heartbeat_interval = 1 + rng() % 12;
   settings.time_offset = static_cast<int32_t>(rng() % 40000) - 20000;
   return settings;
 }
@@ -62,6 +62,8 @@ void run_segment(Bench& bench, std::mt19937_64& rng, uint64_t cycles, bool casca
     bench.pulses.baseline[channel] = static_cast<uint16_t>(196 + offset);
   }
   bench.h.sink.set_random(0.75 + 0.25 * (rng() % 100) / 100.0);
+  for (uint64_t at = bench.h.cycle + rng() % 2000; at < bench.h.cycle + cycles; at += 1000 + rng() % 3000)
+    bench.h.sink.stall(at, at + 20 + rng() % 400);
   if (cascade) {
     CascadeDriver& driver = bench.h.cascade;
     driver.gap_fraction = 0.2;
@@ -69,6 +71,7 @@ void run_segment(Bench& bench, std::mt19937_64& rng, uint64_t cycles, bool casca
     int64_t now = static_cast<int64_t>(bench.now_time());
     driver.start(now + driver.offset);
     bench.random_upstream(rng, now, static_cast<int>(cycles * 256 / (70 * kNs)), 70 * kNs, 0);
+    if (rng() % 2) driver.inject((uint64_t{2} << 62) | (rng() & dig::kTimeMask));
   }
   double rate = 0.04 + 0.08 * (rng() % 100) / 100.0;
   add_traffic(bench, rng, bench.h.cycle + 20, cycles, rate);
@@ -88,7 +91,23 @@ std::string test_random_mix(const TestArgs& args) {
 
   bench.h.cascade = CascadeDriver();
   run_segment(bench, rng, cycles, rng() % 2 == 0);
-  bench.run(cycles);
+
+  // snapshots in traffic never run backward, and the final counts still match the model
+  Snapshot previous = bench.snapshot();
+  for (uint64_t done = 0; done < cycles; done += cycles / 4) {
+    bench.run(cycles / 4);
+    Snapshot next = bench.snapshot();
+    for (int i = 0; i < dig::kGlobalCounts; i++) {
+      if (next.global[i] < previous.global[i]) fail("global counter " + std::to_string(i) + " fell");
+    }
+    for (int n = 0; n < kChannels; n++) {
+      for (int j = 0; j < dig::kChannelCounts; j++) {
+        if (next.channel[n][j] < previous.channel[n][j])
+          fail("channel " + std::to_string(n) + " counter " + std::to_string(j) + " fell");
+      }
+    }
+    previous = next;
+  }
   CheckOptions options;
   options.queue_losses = true;
   return bench.finish(options);

@@ -76,13 +76,13 @@ BLOCKS = {
         "size": "Channels",
         "units": {
             "fc_dig_channel": ("channel", "unit:channel"),
-            "fc_dig_collect": ("collect", "unit:collect"),
+            "fc_dig_collect": ("collect", "top:random_mix"),
             "fc_dig_interp": ("interp", "unit:interp"),
-            "fc_dig_sort": ("sort", "unit:sort"),
-            "fc_dig_cascade": ("cascade", "unit:cascade"),
-            "fc_dig_link": ("link", "unit:link"),
-            "fc_dig_time": ("time", "unit:time"),
-            "fc_dig_csr": ("csr", "unit:csr"),
+            "fc_dig_sort": ("sort", "unit:order"),
+            "fc_dig_cascade": ("cascade", "unit:order"),
+            "fc_dig_link": ("link", "unit:order"),
+            "fc_dig_time": ("time", "top:time_load"),
+            "fc_dig_csr": ("csr", "top:random_mix"),
         },
     },
 }
@@ -91,7 +91,7 @@ BLOCKS = {
 # listed are built and run at that size first, and at the full size only if they survive it.
 REDUCED_SIZE = {
     "cdu": {"smoke": 4, "table_readback": 4, "list_flush": 4},
-    "dig": {},
+    "dig": {"random_mix": 8, "time_load": 8},
 }
 
 block_name = "cdu"

@@ -309,8 +309,8 @@ no effect. Reserved bits read as zero. A write-only register reads as zero.
    * - 0x000
      - ``ID``
      - RO
-     - 0x4643_0100
-     - 31:16 block identifier 0x4643 (ASCII "FC"), 15:8 major version 1, 7:0 minor version 0
+     - 0x4643_0101
+     - 31:16 block identifier 0x4643 (ASCII "FC"), 15:8 major version 1, 7:0 minor version 1
    * - 0x004
      - ``BUILD``
      - RO

@@ -83,7 +83,7 @@ module fc_csr
 
   localparam int unsigned BankIndexW = 8;
   localparam int unsigned TableIndexW = CrystalW;
-  localparam word_t IdValue = 32'h4643_0100;
+  localparam word_t IdValue = 32'h4643_0101;
   localparam logic [SkewW-1:0] SkewReset = SkewW'(DefaultSkew);
   localparam logic [FlushW-1:0] FlushReset = FlushW'(64);
   localparam logic [AgeW-1:0] AgeReset = AgeW'(43);

@@ -3,7 +3,7 @@
 
 /* global registers */
 #define FC_CDU_ID                          0x000u
-#define FC_CDU_ID_VALUE                    0x46430100u
+#define FC_CDU_ID_VALUE                    0x46430101u
 #define FC_CDU_ID_BLOCK_SHIFT              16
 #define FC_CDU_ID_BLOCK_MASK               0xffff0000u
 #define FC_CDU_ID_MAJOR_SHIFT              8

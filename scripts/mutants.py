@@ -26,7 +26,7 @@ OPERATORS = [
     (r"1'b1", "1'b0"),
     (r"1'b0", "1'b1"),
     (r"(?<![<>=!])>=", ">"),
-    (r"(?<![<>=!])>(?!=)", ">="),
+    (r"(?<![<>=!-])>(?![=>])", ">="),
     (r"\+ 1'b1", "- 1'b1"),
     (r"(?<=[\w)\]]) \+ (?=[\w(])", " - "),
     (r"(?<=[\w)\]]) - (?=[\w(])", " + "),
@@ -76,13 +76,13 @@ BLOCKS = {
         "size": "Channels",
         "units": {
             "fc_dig_channel": ("channel", "unit:channel"),
-            "fc_dig_collect": ("collect", "top:random_mix"),
+            "fc_dig_collect": ("collect", "top:random_mix:6"),
             "fc_dig_interp": ("interp", "unit:interp"),
             "fc_dig_sort": ("sort", "unit:order"),
             "fc_dig_cascade": ("cascade", "unit:order"),
             "fc_dig_link": ("link", "unit:order"),
             "fc_dig_time": ("time", "top:time_load"),
-            "fc_dig_csr": ("csr", "top:random_mix"),
+            "fc_dig_csr": ("csr", "top:random_mix:6"),
         },
     },
 }
@@ -91,7 +91,8 @@ BLOCKS = {
 # listed are built and run at that size first, and at the full size only if they survive it.
 REDUCED_SIZE = {
     "cdu": {"smoke": 4, "table_readback": 4, "list_flush": 4},
-    "dig": {"random_mix": 8, "time_load": 8},
+    "dig": {"random_mix": 8, "time_load": 8, "heartbeat_spacing": 8, "cascade_reenable": 8,
+            "cascade_errors": 8},
 }
 
 block_name = "cdu"
@@ -124,8 +125,10 @@ def candidate_lines():
                 if re.match(r"if \(!rst_ni\) begin", stripped):
                     reset_depth = 1
                     continue
+                # a generate loop's bounds fix the structure, so a change there does not elaborate
                 if not stripped or stripped.startswith(("`", "input", "output", "logic", "parameter",
-                                                        "localparam", "import", "module", "typedef")):
+                                                        "localparam", "import", "module", "typedef",
+                                                        "for (genvar")):
                     continue
                 if "assert" in code or "cover" in code or "$" in code:
                     continue

@@ -9,15 +9,7 @@ BLOCK ?= cdu dig
 BLOCK_NAMES := cdu dig
 $(if $(filter-out $(BLOCK_NAMES),$(BLOCK)),$(error BLOCK takes $(BLOCK_NAMES), not $(filter-out $(BLOCK_NAMES),$(BLOCK))))
 
-# The digitizer is written on its own branch. While rtl/fc_dig.f is missing, a run with the
-# default BLOCK skips the block and says so, and BLOCK=dig fails. This line goes at its merge.
-PENDING_BLOCKS := dig
-
-ifeq ($(origin BLOCK),file)
-SKIPPED := $(foreach block,$(filter $(PENDING_BLOCKS),$(BLOCK)),$(if $(wildcard rtl/fc_$(block).f),,$(block)))
-endif
-BLOCKS := $(filter-out $(SKIPPED),$(BLOCK))
-skip_note = $(foreach block,$(SKIPPED),echo "$@: block $(block) skipped, rtl/fc_$(block).f is not in the tree";)
+BLOCKS := $(BLOCK)
 
 # shipped build configurations of each block: name and parameter overrides
 CONFIGS_cdu := default nohist nodelayed minimal
@@ -78,17 +70,15 @@ ci-formal:
 	$(call stage,formal,$(MAKE) --no-print-directory formal)
 
 lint: $(addprefix lint-,$(CONFIGS))
-	@$(skip_note)
 
 lint-%:
 	@test -f rtl/$(top).f || { echo "lint $*: rtl/$(top).f not found"; exit 1; }
-	verilator --lint-only -Wall $(VERILATOR_WAIVERS) -f rtl/$(top).f --top-module $(top) \
+	verilator --lint-only -Wall $(VERILATOR_WAIVERS) $(wildcard rtl/$(top).vlt) -f rtl/$(top).f --top-module $(top) \
 	  $(addprefix -G,$(PARAMS_$*))
 	slang -q --top $(top) -f rtl/$(top).f $(addprefix -G ,$(PARAMS_$*))
 	@echo "lint $*: clean"
 
 elab: $(addprefix elab-,$(CONFIGS))
-	@$(skip_note)
 
 elab-%:
 	@mkdir -p $(BUILD)/elab
@@ -101,7 +91,6 @@ test coverage mutants: export CCACHE_BASEDIR = $(CURDIR)
 test coverage mutants: export CCACHE_SLOPPINESS = pch_defines,time_macros,include_file_mtime,include_file_ctime
 
 test:
-	@$(skip_note)
 	scripts/run_tests.sh $(BUILD) "$(BLOCKS)"
 
 model:
@@ -112,17 +101,15 @@ formal:
 
 # COVERAGE_STAGE=--report-only reads the data that a test run with COVERAGE_OUT left
 coverage:
-	@$(skip_note)
 	@status=0; $(foreach block,$(BLOCKS),\
 	  scripts/coverage.sh $(COVERAGE_STAGE) --block $(block) $(BUILD)/coverage/$(block) || status=1;) \
 	  exit $$status
 
 # units of each block whose share of the mutant table is killed, proved equivalent or waived
 MUTANT_UNITS_cdu ?= merge coinc hist ingress calib lor listmode csr
-MUTANT_UNITS_dig ?=
+MUTANT_UNITS_dig ?= channel collect interp sort cascade link time csr
 
 mutants:
-	@$(skip_note)
 	@status=0; $(foreach block,$(BLOCKS),\
 	  scripts/mutants.py run --block $(block) --units "$(MUTANT_UNITS_$(block))" \
 	    --build $(BUILD)/mutants/$(block) --jobs $(JOBS) || status=1;) \

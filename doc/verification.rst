@@ -93,10 +93,7 @@ The repository holds two blocks, ``cdu`` (top ``fc_cdu``) and ``dig`` (the digit
      - ``dv/mutants/table.tsv``
      - ``dv/mutants/dig/table.tsv``
 
-A block asked for by name whose file list is missing fails every target. While the digitizer is
-being written on its own branch, the default run skips ``dig`` when ``rtl/fc_dig.f`` is missing and
-prints that it did. ``PENDING_BLOCKS`` in the ``Makefile`` names the blocks that may be skipped this
-way.
+A block whose file list is missing fails every target.
 
 .. list-table::
    :header-rows: 1
@@ -338,7 +335,11 @@ It is used to choose a row's test and is not part of CI.
 
 ``make mutants-draw BLOCK=<block> UNITS="<units>" COUNT=<n>`` draws n rows from the lines of those
 units and appends them to the block's table, for a unit whose share joins CI. A unit of ``dig`` maps
-to the file ``rtl/fc_dig_<unit>.sv`` and by default to the unit testbench of the same name.
+to the files ``rtl/fc_dig_<unit>*.sv``. Rows of the channel and the interpolation run against their
+unit testbenches, rows of the sort, the cascade and the link against the ordering testbench
+(``dv/dig/unit/order``), and rows of the collect tree, the time base and the registers against
+top-level tests at ``Channels`` 8. A row whose test misses its fault points at a top-level test that
+checks what the fault breaks, such as the cascade's drop counters or the heartbeat format.
 
 Survivors
 ~~~~~~~~~

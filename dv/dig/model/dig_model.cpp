@@ -112,16 +112,18 @@ void Channel::step(unsigned sample, uint64_t time, bool active, const Settings& 
   time_[n % kHistory] = time;
   int32_t c = 16 * signal(n - settings.cfd_delay) - static_cast<int32_t>(settings.cfd_fraction) * s;
   cfd_[n % kHistory] = c;
-  // pile-up edge: a rise of p by the threshold above its lowest value since it last peaked
+  // pile-up edge: a rise of p by the threshold above its valley, which relaxes toward zero by an
+  // eighth each sample so that the slow recovery of a pulse's own tail never reaches it
   int32_t p = s - signal(n - settings.pileup_delay);
   bool edge = false;
   if (!active) {
     rising_ = false;
     level_ = p;
   } else if (!rising_) {
-    edge = p - level_ >= static_cast<int32_t>(settings.pileup_threshold);
+    int32_t relaxed = level_ - (level_ >> 3);
+    edge = p - relaxed >= static_cast<int32_t>(settings.pileup_threshold);
     rising_ = edge;
-    level_ = edge ? p : std::min(level_, p);
+    level_ = edge ? p : std::min(relaxed, p);
   } else {
     rising_ = p >= previous_p_;
     level_ = p;
@@ -141,7 +143,8 @@ void Channel::step(unsigned sample, uint64_t time, bool active, const Settings& 
     if (!in_progress) {
       if (fires || (edge && !armed_before)) start(n, signal(n - 4) >= rearm, settings);
     } else if (n <= pulse_.gate_end) {
-      if (edge && n - pulse_.trigger > 2) {
+      // a re-trigger inside the gate is a second pulse as much as an edge is
+      if ((edge || fires) && n - pulse_.trigger > 2) {
         pulse_.flagged = true;
         counts[kPileupLoss]++;
       }

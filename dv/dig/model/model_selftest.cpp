@@ -1,3 +1,4 @@
+#include <cmath>
 #include <cstdio>
 #include <vector>
 
@@ -113,6 +114,13 @@ std::vector<int> decay_from(int peak) {
 std::vector<int> join(std::vector<int> a, const std::vector<int>& b) {
   a.insert(a.end(), b.begin(), b.end());
   return a;
+}
+
+// a rise followed by a 40 ns decay from its last value
+std::vector<int> exponential(std::vector<int> rise) {
+  double peak = rise.back();
+  for (int k = 1; k < 80; k++) rise.push_back(static_cast<int>(std::lround(peak * std::exp(-k / 10.0))));
+  return rise;
 }
 
 const std::vector<int> kPulse = join({100, 300, 500}, decay_from(500));
@@ -235,12 +243,38 @@ void test_pileup_valley() {
   EXPECT_EQ(quiet.units[0].counts[kFlagged], 0);
 }
 
-// a plain exponential return of p to zero is itself a rise from the valley
+// A fast return of p to zero is still a rise from the valley, but the 40 ns tail of a pulse at
+// full scale recovers more slowly than the valley relaxes and makes no edge.
 void test_pileup_recovery() {
   Model model = channel_model();
   feed(model, with_pulse({100, 300, 500, 400, 300, 200, 100, 50}));
   EXPECT_EQ(model.units[0].counts[kPileupLoss], 1);
   EXPECT_EQ(model.units[0].counts[kFlagged], 1);
+
+  for (unsigned delay = 1; delay <= 2; delay++) {
+    Model tail = channel_model();
+    tail.settings.pileup_delay = delay;
+    feed(tail, with_pulse(exponential({1300, 2600, 3800})));
+    EXPECT_EQ(tail.units[0].counts[kPileupLoss], 0);
+    EXPECT_EQ(tail.units[0].counts[kFlagged], 0);
+    EXPECT_EQ(tail.local.size(), 1);
+  }
+}
+
+// The first tail falls below the re-arm level and the second pulse triggers 19 samples later,
+// inside the gate, with steps of 50 that stay below a PILEUP of 128.
+void test_trigger_in_gate() {
+  Model model = channel_model();
+  model.settings.pileup_threshold = 128;
+  std::vector<int> first = exponential({50, 100, 150});
+  std::vector<int> signal = first;
+  for (size_t k = 0; k < first.size() && k + 19 < signal.size(); k++) signal[k + 19] += first[k];
+  feed(model, with_pulse(signal));
+  EXPECT_EQ(model.units[0].counts[kTriggers], 1);
+  EXPECT_EQ(model.units[0].counts[kPileupLoss], 1);
+  EXPECT_EQ(model.units[0].counts[kFlagged], 1);
+  EXPECT_EQ(model.local.size(), 1);
+  if (!model.local.empty()) EXPECT_EQ(model.local[0].pileup, true);
 }
 
 // the same pair in reject mode leaves nothing but the counts
@@ -287,6 +321,7 @@ int main() {
   test_pileup_after_gate();
   test_pileup_valley();
   test_pileup_recovery();
+  test_trigger_in_gate();
   test_reject();
   test_saturation();
   test_tracked_baseline();

@@ -61,6 +61,7 @@ void Bench::reset(unsigned cycles_low) {
   }
   link_singles.clear();
   link_heartbeats.clear();
+  earlier_heartbeats_ = 0;
   pending_.clear();
   events_.clear();
   next_event_ = 0;
@@ -71,6 +72,7 @@ void Bench::reset(unsigned cycles_low) {
   h.checker.check_spacing = false;
   h.reset(cycles_low);
   enable_earliest_ = h.release_cycle + 2 + 32;
+  floor_hold_until_ = enable_earliest_;
 }
 
 void Bench::process(const PendingCycle& pending) {
@@ -85,17 +87,19 @@ void Bench::process(const PendingCycle& pending) {
     } else {
       load = true;
       enable_earliest_ = std::max(enable_earliest_, pending.cycle + 32);
+      floor_hold_until_ = pending.cycle + 32;
       expected_irq_ |= FC_DIG_IRQ_LOAD_APPLIED;
     }
   }
   const uint64_t next = load ? time_.load : (raw + dig::kCycleLsb) & dig::kTimeMask;
 
   // Cascade beats of this cycle see the input as it was before this cycle's writes. The late
-  // floor is at least the last beat on the link, and A (module time less CASCADE_SKEW, once that
-  // has passed since activation) within a few cycles of the one the input uses. It may be higher
-  // by what the link has not sent yet.
-  uint64_t skewed = (raw - model.settings.cascade_skew) & dig::kTimeMask;
-  bool floor_valid = model.cascade_active() && dig::time_diff(skewed, cascade_start_) >= 0;
+  // floor is at least the last beat on the link, and A (module time plus TIME_OFFSET less
+  // CASCADE_SKEW, once the skew has passed since activation) within a few cycles of the one the
+  // input uses. It may be higher by what the link has not sent yet.
+  const uint64_t behind = (raw - model.settings.cascade_skew) & dig::kTimeMask;
+  bool floor_valid = model.cascade_active() && dig::time_diff(behind, cascade_start_) >= 0;
+  uint64_t skewed = (behind + static_cast<uint64_t>(model.settings.time_offset)) & dig::kTimeMask;
   const uint64_t band = static_cast<uint64_t>(late_band);
   uint64_t low = (skewed - band) & dig::kTimeMask;
   uint64_t high = skewed;
@@ -115,7 +119,8 @@ void Bench::process(const PendingCycle& pending) {
 
   // heartbeats are due while enabled and the merge floor is known
   bool term_unknown = model.cascade_active() && !model.cascade.reference() && !floor_valid;
-  h.checker.check_spacing = model.settings.enable && !term_unknown;
+  bool held = pending.cycle <= floor_hold_until_;
+  h.checker.check_spacing = model.settings.enable && !term_unknown && !held;
 
   time_.counter = next;
 }
@@ -169,6 +174,7 @@ void Bench::apply(const Event& event, uint64_t raw) {
       expected_irq_ &= ~v;
       break;
     case FC_DIG_TIME_OFFSET:
+      if (static_cast<int32_t>(v) != s.time_offset) floor_hold_until_ = event.cycle + 32;
       s.time_offset = static_cast<int32_t>(v);
       break;
     case FC_DIG_CASCADE_SKEW:
@@ -204,7 +210,8 @@ void Bench::apply(const Event& event, uint64_t raw) {
 
 ApbResult Bench::write(uint16_t addr, uint32_t value) {
   // software waits for the watermarks to follow a new time base before it enables
-  if (addr == FC_DIG_CONTROL && (value & FC_DIG_CONTROL_ENABLE_MASK) && !model.settings.enable) {
+  if (enable_wait && addr == FC_DIG_CONTROL && (value & FC_DIG_CONTROL_ENABLE_MASK) &&
+      !model.settings.enable) {
     while (h.cycle + 1 < enable_earliest_) h.step();
   }
   ApbResult result = apb.transfer(true, addr, value);
@@ -371,6 +378,15 @@ std::string Bench::finish(const CheckOptions& options) {
   return text;
 }
 
+void Bench::new_segment() {
+  earlier_heartbeats_ += link_heartbeats.size();
+  link_singles.clear();
+  link_heartbeats.clear();
+  model.records.clear();
+  model.local.clear();
+  model.upstream.clear();
+}
+
 // Singles with equal time and index may leave in either order, so the search passes over
 // expected singles of the same key as the one seen. It also passes over singles that may be lost.
 void Bench::check_singles(const CheckOptions& options) {
@@ -469,7 +485,7 @@ void Bench::check_counters(const CheckOptions& options, const Snapshot& snapshot
 
   // late drops of upstream singles near the floor depend on cycle timing
   std::array<uint64_t, dig::kGlobalCounts> want = model.global;
-  want[dig::kHeartbeatSent] = link_heartbeats.size();
+  want[dig::kHeartbeatSent] = earlier_heartbeats_ + link_heartbeats.size();
   want[dig::kSortDrop] = missing_total - queue_losses;
   uint64_t optional_dropped = 0;
   for (const dig::Single& single : model.upstream) {

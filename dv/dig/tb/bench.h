@@ -71,6 +71,9 @@ class Bench {
   // disables, lets the link go quiet, and checks singles, counters and interrupts
   std::string finish(const CheckOptions& options = CheckOptions());
 
+  // after a finish, starts afresh on the singles so that a later run may go back in time
+  void new_segment();
+
   Snapshot snapshot();
   void check_singles(const CheckOptions& options);
   void check_counters(const CheckOptions& options, const Snapshot& snapshot);
@@ -101,6 +104,8 @@ class Bench {
   // counters read at the end of the last finish
   Snapshot counts;
   int64_t late_band = 24 * dig::kCycleLsb;
+  // clear to set ENABLE as soon as asked, inside the floor hold after a time step
+  bool enable_wait = true;
 
  private:
   struct PendingCycle {
@@ -123,6 +128,10 @@ class Bench {
   size_t next_event_ = 0;
   // ENABLE may rise only 32 cycles after reset release, an applied load or a TIME_OFFSET write
   uint64_t enable_earliest_ = 0;
+  // last cycle in which the merge floor is held unknown after reset, a load or an offset change
+  uint64_t floor_hold_until_ = 0;
+  // heartbeats of the segments before new_segment
+  uint64_t earlier_heartbeats_ = 0;
   std::vector<uint64_t> missing_;
   // the last beat taken on the link since ENABLE rose, a lower bound on the late floor
   bool link_time_valid_ = false;

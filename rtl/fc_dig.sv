@@ -202,9 +202,9 @@ module fc_dig
       .count_o         (casc_count)
   );
 
-  // The watermarks carry the old time base through the pipeline for about 20 cycles after a time
-  // load or an offset change, so the link's floor is held unknown for 32 cycles, as after reset, and
-  // a link enabled meanwhile sends neither a heartbeat nor a single of the old base.
+  // The watermarks need about 20 cycles to carry a new time base through the pipeline, so the link's
+  // floor is held unknown for 32 cycles after the reset release, an applied time load or an offset
+  // change, and a link enabled meanwhile sends neither a heartbeat nor a single of the old base.
   localparam int unsigned SettleCycles = 32;
 
   logic signed [DigTimeOffsetW-1:0] offset_q;
@@ -216,7 +216,7 @@ module fc_dig
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       offset_q <= '0;
-      settle_q <= '0;
+      settle_q <= 6'(SettleCycles);
     end else begin
       offset_q <= cfg.time_offset;
       if (time_status.applied) begin

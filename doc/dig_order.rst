@@ -7,7 +7,9 @@ stage from the channel record queues to the sort buffer registers the minimum of
 watermarks and the time of any record it holds, so the watermark that reaches the sort is a lower
 bound on every single not yet in its buffer. The sort releases its head when it is before that
 watermark, the merge compares the local head with the upstream head or term, and the link takes its
-heartbeat time from the output buffer and the merge floor. The rules seen at the ports are given in
+heartbeat time from the output buffer and the merge floor. The local head is the sort's released
+head. With none, the local side offers the sort's watermark, so an unreleased head never lets an
+upstream single pass that a later local single would have to precede. The rules seen at the ports are given in
 :doc:`dig_interface` and the arithmetic in :doc:`dig_processing`.
 
 Units
@@ -41,19 +43,23 @@ The sort inserts a single by one compare per entry against the new single, which
 thermometer of the entries the single goes before, and shifts those entries by one. A release and
 an insertion in the same cycle shift the other way. The release flag is registered from the head
 of the next cycle and the watermark of this one, which a later watermark can only raise. A released
-head is never displaced, because every new single is at or above the watermark.
+head stays released until it is taken. It is never displaced in normal operation, because every new
+single is at or above the watermark. After a time step a single below a released head can reach the
+input, and it waits there until that head has been taken.
 
 The cascade input registers an accepted beat and applies the arrival rules in the next cycle, so
 the beat being checked counts against the FIFO room that ``casc_tready_o`` reports. The upstream
-term U and the late floor L are registered from the same copy of A (module time less
-``CASCADE_SKEW``), so a single that passes the late check is at or above every local single that the
+term U and the late floor L are registered from the same copy of A (module time plus
+``TIME_OFFSET`` less ``CASCADE_SKEW``, which is in single time like U), so a single that passes the late check is at or above every local single that the
 merge released against U. The merge floor is registered and covers the single in the merge output
 register. It is unknown in the cycle in which the input becomes active.
 
 The link loads its output register from the output buffer or with a heartbeat. The time of the last
 beat loaded is the time of the last beat sent whenever a new beat is loaded, because the register is
 then empty or being taken. When ``ENABLE`` rises the link drops that reference, so the first
-heartbeat takes the merge floor as it is and no single leaves before it.
+heartbeat takes the merge floor as it is and no single leaves before it. Bridging heartbeats do not
+depend on ``ENABLE``. After it falls no heartbeat is due, but a single that is 2^14 LSB or more above
+the last beat sent is still preceded by bridging heartbeats while the output drains.
 
 Latency
 -------
@@ -82,8 +88,19 @@ Latency
 
 With the interpolation unit's 11 cycles, the local watermark reaches the merge floor about 20 cycles
 after the channels at 64 channels. Until then the floor is unknown after reset, and after a time load
-or a ``TIME_OFFSET`` write it still carries the old times. This is why software waits 32 cycles
-before it sets ``ENABLE`` (:doc:`dig_interface`, section Time).
+or a change of ``TIME_OFFSET`` it still carries the old times.
+
+Time step hold
+--------------
+
+``fc_dig`` asserts ``floor_hold`` for the 32 cycles after a ``sync_i`` that applies a load and after
+a write that changes ``TIME_OFFSET``, and holds the link's floor unknown in those cycles. The same
+level goes to the sort (``hold_i``) and the cascade input (``floor_hold_i``). The sort releases no
+new head while it is asserted, and the merge takes no upstream single, because both decisions rest on
+a watermark that may still be of the old time base. A head released before the hold is taken as
+usual, since it belongs to the old base. Without the sort's part, a backward load with a short
+``INSPECT`` and ``ENABLE`` set at once would let two new records meet a stale watermark above both,
+and they would be released in arrival order rather than time order.
 
 Sort overflow
 -------------
@@ -223,7 +240,34 @@ sort, an upstream digitizer 24 cycles behind with heartbeats every 10 cycles, an
 percent of cycles with stalls of up to 140 cycles. It holds the watermark below 35 singles to make
 the buffer overflow, starts the upstream side late, and stalls the link for 300 cycles while
 heartbeats fall due. It checks the link contract beat by beat, that every single sent in leaves once
-unless it is counted as dropped, and the heartbeat count.
+unless it is counted as dropped, and the heartbeat count. The bench restarts its contract check at
+every rise of ``ENABLE`` and plays the top's ``floor_hold`` gate on the link's floor itself.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - stimulus
+     - check
+   * - unreleased local head
+     - watermark W 20 cycles behind, a local head at W + 100 LSB, then an upstream single at
+       W + 50 LSB and a local single at W + 20 LSB
+     - nothing leaves while the head is unreleased, then the three leave in time order
+   * - drain after disable
+     - link stalled for 200 cycles, a single 100 cycles of time above the held heartbeat, ``ENABLE``
+       cleared 150 cycles into the stall
+     - no scheduled heartbeat after the disable, at least one bridging heartbeat, no step of 2^14
+       LSB or more
+   * - time load
+     - loads of -5,000,000 cycles and +2^40 LSB, ``ENABLE`` 0, 1, 15 and 31 cycles later, the
+       watermark in the old base for 20 cycles, two singles reaching the sort in reverse order while
+       it is stale
+     - no beat in the 32 cycles of the hold, the first heartbeat at most 104 cycles below single
+       time, singles in order
+   * - lower ``TIME_OFFSET``
+     - offset of -100 cycles, cascade on, an upstream single at once and local singles below it
+       arriving after the stale watermark, then 3,000 cycles of traffic on both sides
+     - no beat in the 32 cycles of the hold, singles in order, no late upstream drop
 
 .. list-table::
    :header-rows: 1
@@ -236,34 +280,38 @@ unless it is counted as dropped, and the heartbeat count.
      - cycles with the sort full
      - late upstream drops
    * - 1
-     - 2933
-     - 1130
-     - 1789
+     - 3725
+     - 1758
+     - 2832
      - 3
      - 920
      - 77
    * - 2
-     - 2937
-     - 1193
-     - 1817
+     - 3731
+     - 1907
+     - 2860
      - 3
      - 549
      - 11
    * - 3
-     - 2994
-     - 1183
-     - 1772
+     - 3774
+     - 1855
+     - 2815
      - 3
      - 1367
      - 48
    * - 4
-     - 2950
-     - 1192
-     - 1806
+     - 3741
+     - 1875
+     - 2849
      - 3
      - 576
      - 39
 
 The late drops are upstream singles that waited in the bench's upstream queue behind a full FIFO for
 longer than CASCADE_SKEW. A cascade input without its late check and a link that leaves the oldest buffered
-single out of the heartbeat time both fail the bench on its first seed.
+single out of the heartbeat time both fail the bench on its first seed. So do each of the following
+faults, each applied alone to a copy: a sort that releases during the hold, a merge that takes
+upstream singles during the hold (with its assertion removed), A formed without ``TIME_OFFSET``, a
+merge that compares an upstream single with the sort's buffer head instead of its watermark, and
+bridging heartbeats that stop when ``ENABLE`` falls.

@@ -6,11 +6,13 @@ module fc_dig_cascade
     input logic rst_ni,
 
     // settings and module time
-    input logic                      enable_i,
-    input logic                      cascade_enable_i,
-    input logic   [CascadeSkewW-1:0] skew_i,
-    input time_t                     time_i,
-    input wmark_t                    heartbeat_time_i,
+    input logic                             enable_i,
+    input logic                             cascade_enable_i,
+    input logic        [  CascadeSkewW-1:0] skew_i,
+    input logic signed [DigTimeOffsetW-1:0] time_offset_i,
+    input time_t                            time_i,
+    input logic                             floor_hold_i,
+    input wmark_t                           heartbeat_time_i,
 
     // upstream digitizer
     input  logic             casc_tvalid_i,
@@ -53,6 +55,7 @@ module fc_dig_cascade
   endfunction
 
   logic                          active;
+  time_t                         single_now;
   logic                          active_q;
   logic                          accept;
   logic                          beat_valid_q;
@@ -83,6 +86,7 @@ module fc_dig_cascade
   casc_count_t                   count_q;
 
   assign active = enable_i && cascade_enable_i;
+  assign single_now = time_i + time_t'(time_offset_i);
 
   // input beat register
   // the beat being checked may still take a FIFO entry, so it counts against the room
@@ -179,7 +183,7 @@ module fc_dig_cascade
       .count_o    (fifo_count)
   );
 
-  // A is module time less the skew, counted once it has reached the time of activation
+  // A is single time less the skew, counted once it has reached the time of activation
   always_comb begin
     lag.valid = active_q && !time_before(lag_q, start_q);
     lag.value = lag_q;
@@ -199,9 +203,9 @@ module fc_dig_cascade
     end else begin
       upstream_q <= upstream_d;
       if (active && !active_q) begin
-        start_q <= time_i;
+        start_q <= single_now;
       end
-      lag_q   <= time_i - time_t'(skew_i);
+      lag_q   <= single_now - time_t'(skew_i);
       term_q  <= active ? term_d : '0;
       late_q  <= late_d;
       count_q <= count_d;
@@ -239,6 +243,10 @@ module fc_dig_cascade
     end else if (fifo_valid) begin
       take_upstream = local_wmark_i.valid &&
           time_before(fifo_head.single_time, local_wmark_i.value);
+    end
+    // the local watermark may still be of the old time base
+    if (floor_hold_i) begin
+      take_upstream = 1'b0;
     end
   end
 
@@ -321,6 +329,8 @@ module fc_dig_cascade
   `FC_ASSERT(casc_push_above_late, push && late_q.valid |-> !time_before(extended, late_q.value))
   `FC_ASSERT(casc_push_not_below_release, push && released_q.valid |-> !time_before(
                                           extended, released_q.value))
+  `FC_ASSERT(merge_no_upstream_in_hold, floor_hold_i |-> !fifo_pop)
+  `FC_COVER(merge_hold_with_upstream, floor_hold_i && fifo_valid)
   `FC_COVER(casc_timeout, active_q && !upstream_q.valid && lag.valid && local_ready_o)
   `FC_COVER(casc_late_drop, count_q.drop_late)
   `FC_COVER(casc_fifo_full, fifo_count == FifoCountW'(CascadeFifoDepth))

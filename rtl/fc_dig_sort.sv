@@ -10,6 +10,7 @@ module fc_dig_sort
     output logic        in_ready_o,
     input  dig_single_t in_i,
     input  wmark_t      in_wmark_i,
+    input  logic        hold_i,
 
     // local stream in time order
     output logic        out_valid_o,
@@ -36,6 +37,7 @@ module fc_dig_sort
   logic                        pop;
   logic                        overflow;
   logic                        insert;
+  logic                        ahead_of_release;
   logic                        release_q;
   logic                        release_d;
   wmark_t                      wmark_q;
@@ -47,7 +49,11 @@ module fc_dig_sort
   // A full buffer whose head is not released can only be waiting for the single at its input or
   // for one behind it, so it takes that single and drops the latest of the two instead of stalling.
   assign overflow = full && !release_q;
-  assign in_ready_o = !full || pop || overflow;
+
+  // Only a time load or a new TIME_OFFSET can bring a single below a released head, and it then
+  // waits until that head has left.
+  assign ahead_of_release = release_q && in_first[0];
+  assign in_ready_o = (!full || pop || overflow) && !ahead_of_release;
   assign insert = in_valid_i && in_ready_o;
 
   // one compare per entry, a thermometer of the entries the new single goes before
@@ -89,10 +95,12 @@ module fc_dig_sort
     end
   end
 
-  // release against the watermark of this cycle, which a later one can only raise
-  assign release_d = valid_d[0] && in_wmark_i.valid && time_before(
+  // Release against the watermark of this cycle, which a later one can only raise. While the
+  // watermark may still be of an old time base nothing new is released, and a released head stays
+  // released until it is taken.
+  assign release_d = (release_q && !pop) || (!hold_i && valid_d[0] && in_wmark_i.valid && time_before(
       entry_d[0].single_time, in_wmark_i.value
-  );
+  ));
 
   always_comb begin
     wmark_d = in_wmark_i;
@@ -144,5 +152,7 @@ module fc_dig_sort
   `FC_COVER(sort_full_stall, full && in_valid_i && !in_ready_o)
   `FC_COVER(sort_overflow, drop_o)
   `FC_COVER(sort_pop_insert, pop && insert)
+  `FC_COVER(sort_hold_insert, hold_i && insert)
+  `FC_COVER(sort_wait_behind_release, in_valid_i && ahead_of_release)
 
 endmodule

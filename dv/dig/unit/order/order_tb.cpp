@@ -5,9 +5,11 @@
 #include <cstdio>
 #include <deque>
 #include <map>
+#include <optional>
 #include <random>
 #include <string>
 #include <tuple>
+#include <vector>
 
 namespace {
 
@@ -53,6 +55,8 @@ class Bench {
     top_.enable_i = 0;
     top_.cascade_enable_i = 0;
     top_.skew_i = skew_;
+    top_.time_offset_i = 0;
+    top_.floor_hold_i = 0;
     top_.interval_i = 12;
     top_.casc_tvalid_i = 0;
     top_.link_tready_i = 1;
@@ -66,10 +70,17 @@ class Bench {
   uint64_t pick(uint64_t n) { return rng_() % n; }
   double unit() { return std::uniform_real_distribution<double>(0, 1)(rng_); }
 
+  // single time, module time plus TIME_OFFSET
+  uint64_t now() const { return wrap(static_cast<int64_t>(time_) + offset_); }
+
   // local singles: a crossing lag of up to 40 cycles and a random delay before the sort sees them
   void add_local(uint64_t lag_cycles, uint64_t delay) {
+    add_local_at(wrap(static_cast<int64_t>(now() - lag_cycles * kCycle - pick(kCycle))), delay);
+  }
+
+  void add_local_at(uint64_t time, uint64_t delay) {
     Single s;
-    s.time = wrap(static_cast<int64_t>(time_ - lag_cycles * kCycle - pick(kCycle)));
+    s.time = time;
     s.local = static_cast<unsigned>(pick(512));
     s.energy = static_cast<unsigned>(next_tag_++ & 0xFFF);
     s.release = cycle_ + delay;
@@ -78,9 +89,12 @@ class Bench {
 
   // upstream beats follow the upstream digitizer's own clock, a fixed lag behind
   void add_upstream_single() {
-    uint64_t now = upstream_now();
-    uint64_t t = wrap(static_cast<int64_t>(now + pick(kCycle)));
+    uint64_t t = wrap(static_cast<int64_t>(upstream_now() + pick(kCycle)));
     if (upstream_any_ && diff48(t, upstream_last_) < 0) t = upstream_last_;
+    add_upstream_at(t);
+  }
+
+  void add_upstream_at(uint64_t t) {
     upstream_last_ = t;
     upstream_any_ = true;
     unsigned local = 512 + static_cast<unsigned>(pick(512));
@@ -101,12 +115,12 @@ class Bench {
   }
 
   uint64_t upstream_now() const {
-    return wrap(static_cast<int64_t>(time_ - upstream_lag_ * kCycle));
+    return wrap(static_cast<int64_t>(now() - upstream_lag_ * kCycle));
   }
 
   // lowest time any local single not yet in the sort can have
   uint64_t local_bound() const {
-    uint64_t bound = wrap(static_cast<int64_t>(time_ - (max_lag_ + 1) * kCycle));
+    uint64_t bound = wrap(static_cast<int64_t>(now() - (max_lag_ + 1) * kCycle));
     if (held_) bound = diff48(held_single_.time, bound) < 0 ? held_single_.time : bound;
     for (const Single& s : local_pending_)
       if (diff48(s.time, bound) < 0) bound = s.time;
@@ -141,6 +155,15 @@ class Bench {
     }
     top_.in_wmark_valid_i = 1;
     top_.in_wmark_i = wmark_override_ ? wmark_value_ : local_bound();
+    // a watermark still in the old time base covers only the single at the sort input
+    if (stale_left_ > 0) {
+      uint64_t stale = wrap(static_cast<int64_t>(now() - (max_lag_ + 1) * kCycle) + stale_shift_);
+      if (held_ && diff48(held_single_.time, stale) < 0) stale = held_single_.time;
+      top_.in_wmark_i = stale;
+      stale_left_--;
+    }
+    top_.floor_hold_i = hold_left_ > 0;
+    if (hold_left_ > 0) hold_left_--;
 
     // upstream beat, held until taken
     top_.casc_tvalid_i = !upstream_queue_.empty();
@@ -153,6 +176,7 @@ class Bench {
       top_.link_tready_i = unit() < ready_rate;
     }
     top_.time_i = time_;
+    top_.time_offset_i = static_cast<uint32_t>(offset_);
     top_.eval();
 
     bool local_taken = top_.in_valid_i && top_.in_ready_o;
@@ -195,7 +219,10 @@ class Bench {
         if (top_.cascade_enable_i) upstream_accepted++;
       }
     }
-    if (beat_taken) check_beat(beat);
+    if (beat_taken) {
+      if (!first_beat_) first_beat_ = cycle_;
+      check_beat(beat);
+    }
   }
 
   void check_beat(uint64_t beat) {
@@ -210,6 +237,7 @@ class Bench {
       reference_ = true;
       last_ = h;
       heartbeats++;
+      if (!first_heartbeat_) first_heartbeat_ = diff48(now(), h);
       return;
     }
     if (kind != 0) fail("reserved beat kind");
@@ -223,6 +251,7 @@ class Bench {
     auto it = sent_.find(key);
     if (it == sent_.end()) fail("single on the link that was never sent in");
     if (it->second++) fail("single sent twice");
+    sent_log_.push_back(last_);
     if (std::get<1>(key) < 512)
       local_sent++;
     else
@@ -236,7 +265,7 @@ class Bench {
         if (cycle_ % 10 == 0) add_upstream_heartbeat();
         if (unit() < upstream_rate) add_upstream_single();
       }
-      if (unit() < 0.002) stall_left_ = 20 + pick(120);
+      if (unit() < stall_rate_) stall_left_ = 20 + pick(120);
       cycle(ready_rate);
     }
   }
@@ -245,6 +274,29 @@ class Bench {
     wmark_override_ = false;
     for (int i = 0; i < 3000; i++) cycle(1.0);
     if (held_ || !local_pending_.empty()) fail("local singles never entered the sort");
+  }
+
+  // every rise of ENABLE starts a new reference on the link
+  void set_enable(bool enable) {
+    if (enable && !top_.enable_i) reference_ = false;
+    top_.enable_i = enable;
+  }
+
+  // cycles in which the link stays silent after a new time base, and the first heartbeat after it
+  void expect_quiet_restart(const char* phase, uint64_t start) {
+    if (!first_beat_ || !first_heartbeat_) fail(std::string(phase) + ": no heartbeat after the enable");
+    if (*first_beat_ < start + 32)
+      fail(std::string(phase) + ": a beat " + std::to_string(*first_beat_ - start) +
+           " cycles after the new time base");
+    int64_t below = *first_heartbeat_;
+    if (below < 0 || below > static_cast<int64_t>((max_lag_ + 64) * kCycle))
+      fail(std::string(phase) + ": first heartbeat " + std::to_string(below) +
+           " LSB below single time");
+  }
+
+  void watch_restart() {
+    first_beat_.reset();
+    first_heartbeat_.reset();
   }
 
   void account(const char* phase) {
@@ -279,6 +331,14 @@ class Bench {
   bool wmark_override_ = false;
   uint64_t wmark_value_ = 0;
   uint64_t stall_left_ = 0;
+  double stall_rate_ = 0.002;
+  int64_t offset_ = 0;
+  uint64_t stale_left_ = 0;
+  uint64_t hold_left_ = 0;
+  int64_t stale_shift_ = 0;
+  std::optional<uint64_t> first_beat_;
+  std::optional<int64_t> first_heartbeat_;
+  std::vector<uint64_t> sent_log_;
   uint64_t next_tag_ = 1;
   std::deque<Single> local_pending_;
   bool held_ = false;
@@ -339,6 +399,100 @@ int main(int argc, char** argv) {
   bench.run(300, 0.5, 0.0, 1.0);
   bench.drain();
   bench.account("stall");
+
+  // a local head above W stays behind an upstream single between them, and a later local single
+  // below that upstream single still goes first
+  bench.stall_rate_ = 0.0;
+  bench.wmark_override_ = true;
+  const int64_t floor = static_cast<int64_t>(bench.now() - 20 * kCycle);
+  bench.wmark_value_ = wrap(floor);
+  size_t logged = bench.sent_log_.size();
+  bench.add_local_at(wrap(floor + 100), 0);
+  bench.run(3, 0.0, 0.0, 1.0);
+  bench.add_upstream_at(wrap(floor + 50));
+  bench.run(12, 0.0, 0.0, 1.0);
+  if (bench.sent_log_.size() != logged) fail("a single passed an unreleased local head");
+  bench.add_local_at(wrap(floor + 20), 0);
+  bench.run(4, 0.0, 0.0, 1.0);
+  bench.drain();
+  bench.account("unreleased head");
+  std::vector<uint64_t> merged(bench.sent_log_.begin() + static_cast<long>(logged),
+                               bench.sent_log_.end());
+  if (merged != std::vector<uint64_t>{wrap(floor + 20), wrap(floor + 50), wrap(floor + 100)})
+    fail("singles around an unreleased local head out of order");
+
+  // bridging heartbeats go on while the output drains after ENABLE falls
+  bench.top_.cascade_enable_i = 0;
+  bench.drain();
+  uint64_t heartbeats_before = bench.heartbeats;
+  uint64_t sent_before = bench.local_sent;
+  bench.stall_left_ = 200;
+  bench.run(100, 0.0, 0.0, 1.0);
+  bench.add_local(2, 0);
+  bench.run(50, 0.0, 0.0, 1.0);
+  bench.set_enable(false);
+  bench.run(50, 0.0, 0.0, 1.0);
+  uint64_t heartbeats_stalled = bench.heartbeats;
+  bench.run(300, 0.0, 0.0, 1.0);
+  bench.account("drain after disable");
+  if (bench.local_sent != sent_before + 1) fail("the single behind the stall was not sent");
+  if (heartbeats_stalled != heartbeats_before || bench.heartbeats < heartbeats_before + 2)
+    fail("no bridging heartbeat after the disable");
+
+  // A time load backward or forward with ENABLE from 0 to 31 cycles later. The local watermark
+  // stays in the old time base for 20 cycles and the floor is held for 32, as the top does. Two
+  // singles reach the sort in reverse order while the watermark is stale.
+  const uint64_t delays[] = {0, 1, 15, 31};
+  for (int step = 0; step < 4; step++) {
+    int64_t jump = step % 2 ? int64_t{1} << 40 : -5000000 * static_cast<int64_t>(kCycle);
+    bench.drain();
+    bench.watch_restart();
+    bench.cycle(1.0);
+    bench.time_ = wrap(static_cast<int64_t>(bench.time_) + jump);
+    bench.stale_shift_ = -jump;
+    bench.stale_left_ = 20;
+    bench.hold_left_ = 32;
+    uint64_t start = bench.cycle_;
+    bench.run(delays[step], 0.0, 0.0, 1.0);
+    bench.set_enable(true);
+    bench.add_local(2, 3);
+    bench.add_local(5, 5);
+    for (int i = 0; i < 8; i++) bench.add_local(0, 24 + bench.pick(40));
+    bench.run(100, 0.0, 0.0, 1.0);
+    bench.expect_quiet_restart("time load", start);
+    bench.set_enable(false);
+  }
+  bench.drain();
+  bench.account("time load");
+
+  // A lower TIME_OFFSET with a live upstream. Upstream singles wait out the hold, and A follows
+  // single time, so no upstream single is late later on.
+  bench.top_.cascade_enable_i = 1;
+  bench.upstream_any_ = false;
+  int64_t offset = -100 * static_cast<int64_t>(kCycle);
+  bench.watch_restart();
+  bench.offset_ = offset;
+  bench.stale_shift_ = -offset;
+  bench.stale_left_ = 12;
+  bench.hold_left_ = 32;
+  uint64_t start = bench.cycle_;
+  bench.run(1, 0.0, 0.0, 1.0);
+  bench.set_enable(true);
+  bench.add_upstream_heartbeat();
+  bench.add_upstream_at(bench.upstream_now());
+  bench.add_local(30, 14);
+  bench.add_local(32, 16);
+  bench.upstream_on_ = true;
+  bench.run(100, 0.0, 0.5, 1.0);
+  bench.expect_quiet_restart("offset", start);
+  uint64_t late_before = bench.drops_late;
+  uint64_t upstream_before = bench.upstream_sent;
+  bench.run(3000, 0.25, 0.2, 1.0);
+  bench.upstream_on_ = false;
+  bench.drain();
+  bench.account("offset");
+  if (bench.drops_late != late_before) fail("upstream singles late under a negative TIME_OFFSET");
+  if (bench.upstream_sent < upstream_before + 300) fail("too few upstream singles sent");
 
   if (bench.full_cycles == 0) fail("the sort buffer never filled");
   std::printf(

@@ -18,7 +18,9 @@ module tb_order
     input  logic                    enable_i,
     input  logic                    cascade_enable_i,
     input  logic [CascadeSkewW-1:0] skew_i,
+    input  logic [DigTimeOffsetW-1:0] time_offset_i,
     input  logic [       TimeW-1:0] time_i,
+    input  logic                    floor_hold_i,
     input  logic [HeartbeatIntervalW-1:0] interval_i,
 
     input  logic             casc_tvalid_i,
@@ -42,6 +44,7 @@ module tb_order
   logic        merged_ready;
   dig_single_t merged_single;
   wmark_t      merged_floor;
+  wmark_t      link_floor;
   wmark_t      heartbeat_time;
   casc_count_t casc_count;
 
@@ -62,6 +65,7 @@ module tb_order
       .in_ready_o (in_ready_o),
       .in_i       (single),
       .in_wmark_i (wmark),
+      .hold_i     (floor_hold_i),
       .out_valid_o(local_valid),
       .out_ready_i(local_ready),
       .out_o      (local_single),
@@ -75,7 +79,9 @@ module tb_order
       .enable_i        (enable_i),
       .cascade_enable_i(cascade_enable_i),
       .skew_i          (skew_i),
+      .time_offset_i   (time_offset_i),
       .time_i          (time_i),
+      .floor_hold_i    (floor_hold_i),
       .heartbeat_time_i(heartbeat_time),
       .casc_tvalid_i   (casc_tvalid_i),
       .casc_tready_o   (casc_tready_o),
@@ -99,13 +105,21 @@ module tb_order
       .in_valid_i      (merged_valid),
       .in_ready_o      (merged_ready),
       .in_i            (merged_single),
-      .in_floor_i      (merged_floor),
+      .in_floor_i      (link_floor),
       .link_tvalid_o   (link_tvalid_o),
       .link_tready_i   (link_tready_i),
       .link_tdata_o    (link_tdata_o),
       .heartbeat_time_o(heartbeat_time),
       .heartbeat_sent_o(heartbeat_sent_o)
   );
+
+  // the top holds the link's floor unknown for the same cycles
+  always_comb begin
+    link_floor = merged_floor;
+    if (floor_hold_i) begin
+      link_floor.valid = 1'b0;
+    end
+  end
 
   assign casc_count_o = casc_count;
   assign sort_full_o  = u_sort.full;

@@ -93,6 +93,7 @@ module fc_dig
   dig_single_t                    merged_single;
   wmark_t                         merged_floor;
   wmark_t                         link_floor;
+  logic                           floor_hold;
   wmark_t                         heartbeat_time;
   casc_count_t                    casc_count;
   logic                           heartbeat_sent;
@@ -177,6 +178,7 @@ module fc_dig
       .out_ready_i(local_ready),
       .out_o      (local_single),
       .out_wmark_o(local_wmark),
+      .hold_i     (floor_hold),
       .drop_o     (sort_drop)
   );
 
@@ -186,7 +188,9 @@ module fc_dig
       .enable_i        (cfg.enable),
       .cascade_enable_i(cfg.cascade_enable),
       .skew_i          (cfg.cascade_skew),
+      .time_offset_i   (cfg.time_offset),
       .time_i          (module_time),
+      .floor_hold_i    (floor_hold),
       .heartbeat_time_i(heartbeat_time),
       .casc_tvalid_i   (casc_tvalid_i),
       .casc_tready_o   (casc_ready),
@@ -229,9 +233,11 @@ module fc_dig
     end
   end
 
+  assign floor_hold = offset_changed || settle_q != '0;
+
   always_comb begin
     link_floor = merged_floor;
-    if (offset_changed || settle_q != '0) begin
+    if (floor_hold) begin
       link_floor.valid = 1'b0;
     end
   end

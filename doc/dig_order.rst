@@ -93,8 +93,9 @@ or a change of ``TIME_OFFSET`` it still carries the old times.
 Time step hold
 --------------
 
-``fc_dig`` asserts ``floor_hold`` for the 32 cycles after a ``sync_i`` that applies a load and after
-a write that changes ``TIME_OFFSET``, and holds the link's floor unknown in those cycles. The same
+``fc_dig`` asserts ``floor_hold`` for the 32 cycles after the reset release, after a ``sync_i`` that
+applies a load and after a write that changes ``TIME_OFFSET``, and holds the link's floor unknown in
+those cycles. The same
 level goes to the sort (``hold_i``) and the cascade input (``floor_hold_i``). The sort releases no
 new head while it is asserted, and the merge takes no upstream single, because both decisions rest on
 a watermark that may still be of the old time base. A head released before the hold is taken as

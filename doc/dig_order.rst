@@ -9,8 +9,8 @@ bound on every single not yet in its buffer. The sort releases its head when it 
 watermark, the merge compares the local head with the upstream head or term, and the link takes its
 heartbeat time from the output buffer and the merge floor. The local head is the sort's released
 head. With none, the local side offers the sort's watermark, so an unreleased head never lets an
-upstream single pass that a later local single would have to precede. The rules seen at the ports are given in
-:doc:`dig_interface` and the arithmetic in :doc:`dig_processing`.
+upstream single pass that a later local single would have to precede. The rules seen at the ports
+are given in :doc:`dig_interface` and the arithmetic in :doc:`dig_processing`.
 
 Units
 -----
@@ -47,19 +47,20 @@ head stays released until it is taken. It is never displaced in normal operation
 single is at or above the watermark. After a time step a single below a released head can reach the
 input, and it waits there until that head has been taken.
 
-The cascade input registers an accepted beat and applies the arrival rules in the next cycle, so
-the beat being checked counts against the FIFO room that ``casc_tready_o`` reports. The upstream
-term U and the late floor L are registered from the same copy of A (module time plus
-``TIME_OFFSET`` less ``CASCADE_SKEW``, which is in single time like U), so a single that passes the late check is at or above every local single that the
-merge released against U. The merge floor is registered and covers the single in the merge output
-register. It is unknown in the cycle in which the input becomes active.
+The cascade input registers an accepted beat and applies the arrival rules in the next cycle, so the
+beat being checked counts against the FIFO room that ``casc_tready_o`` reports. The upstream term U
+and the late floor L are registered from the same copy of A (module time plus ``TIME_OFFSET`` less
+``CASCADE_SKEW``, which is in single time like U), so a single that passes the late check is at or
+above every local single that the merge released against U. The merge floor is registered and covers
+the single in the merge output register. It is unknown in the cycle in which the input becomes
+active.
 
 The link loads its output register from the output buffer or with a heartbeat. The time of the last
 beat loaded is the time of the last beat sent whenever a new beat is loaded, because the register is
 then empty or being taken. When ``ENABLE`` rises the link drops that reference, so the first
 heartbeat takes the merge floor as it is and no single leaves before it. Bridging heartbeats do not
-depend on ``ENABLE``. After it falls no heartbeat is due, but a single that is 2^14 LSB or more above
-the last beat sent is still preceded by bridging heartbeats while the output drains.
+depend on ``ENABLE``. After it falls no heartbeat is due, but a single that is 2^14 LSB or more
+above the last beat sent is still preceded by bridging heartbeats while the output drains.
 
 Latency
 -------
@@ -87,21 +88,20 @@ Latency
      - 2
 
 With the interpolation unit's 11 cycles, the local watermark reaches the merge floor about 20 cycles
-after the channels at 64 channels. Until then the floor is unknown after reset, and after a time load
-or a change of ``TIME_OFFSET`` it still carries the old times.
+after the channels at 64 channels. Until then the floor is unknown after reset, and after a time
+load or a change of ``TIME_OFFSET`` it still carries the old times.
 
 Time step hold
 --------------
 
 ``fc_dig`` asserts ``floor_hold`` for the 32 cycles after the reset release, after a ``sync_i`` that
 applies a load and after a write that changes ``TIME_OFFSET``, and holds the link's floor unknown in
-those cycles. The same
-level goes to the sort (``hold_i``) and the cascade input (``floor_hold_i``). The sort releases no
-new head while it is asserted, and the merge takes no upstream single, because both decisions rest on
-a watermark that may still be of the old time base. A head released before the hold is taken as
-usual, since it belongs to the old base. Without the sort's part, a backward load with a short
-``INSPECT`` and ``ENABLE`` set at once would let two new records meet a stale watermark above both,
-and they would be released in arrival order rather than time order.
+those cycles. The same level goes to the sort (``hold_i``) and the cascade input (``floor_hold_i``).
+The sort releases no new head while it is asserted, and the merge takes no upstream single, because
+both decisions rest on a watermark that may still be of the old time base. A head released before
+the hold is taken as usual, since it belongs to the old base. Without the sort's part, a backward
+load with a short ``INSPECT`` and ``ENABLE`` set at once would let two new records meet a stale
+watermark above both, and they would be released in arrival order rather than time order.
 
 Sort overflow
 -------------
@@ -160,8 +160,8 @@ Findings
 
 The first run deadlocked on the plan's rule that a full sort buffer simply stalls the collect tree.
 Channel 0 sends two records (raw times 6 and 7, correction -1) quickly while the pulse of channel 1
-at raw time 5 completes last. The buffer holds 5 and 6, the record of channel 1 (time 4) waits at its
-input, and the watermark stays at 5 less the correction. The overflow rule above removes it. A
+at raw time 5 completes last. The buffer holds 5 and 6, the record of channel 1 (time 4) waits at
+its input, and the watermark stays at 5 less the correction. The overflow rule above removes it. A
 channel queue loss does not help, because the waiting record has already left its channel.
 
 The model was first run with the release at or below the watermark and with local singles ahead on
@@ -234,15 +234,16 @@ The model's writer had to decide the following, and the RTL does the same.
 Unit bench
 ----------
 
-``dv/dig/unit/order/run.sh BUILD_DIR`` builds the sort, the cascade input with the merge and the link
-as one block and runs four seeds. The bench drives local singles that reach the sort up to 24 cycles
-after a lag of up to 40 cycles, with a watermark that is the lowest time of any single not yet in the
-sort, an upstream digitizer 24 cycles behind with heartbeats every 10 cycles, and a link ready in 90
-percent of cycles with stalls of up to 140 cycles. It holds the watermark below 35 singles to make
-the buffer overflow, starts the upstream side late, and stalls the link for 300 cycles while
-heartbeats fall due. It checks the link contract beat by beat, that every single sent in leaves once
-unless it is counted as dropped, and the heartbeat count. The bench restarts its contract check at
-every rise of ``ENABLE`` and plays the top's ``floor_hold`` gate on the link's floor itself.
+``dv/dig/unit/order/run.sh BUILD_DIR`` builds the sort, the cascade input with the merge and the
+link as one block and runs four seeds. The bench drives local singles that reach the sort up to 24
+cycles after a lag of up to 40 cycles, with a watermark that is the lowest time of any single not
+yet in the sort, an upstream digitizer 24 cycles behind with heartbeats every 10 cycles, and a link
+ready in 90 percent of cycles with stalls of up to 140 cycles. It holds the watermark below 35
+singles to make the buffer overflow, starts the upstream side late, and stalls the link for 300
+cycles while heartbeats fall due. It checks the link contract beat by beat, that every single sent
+in leaves once unless it is counted as dropped, and the heartbeat count. The bench restarts its
+contract check at every rise of ``ENABLE`` and plays the top's ``floor_hold`` gate on the link's
+floor itself.
 
 .. list-table::
    :header-rows: 1
@@ -310,9 +311,9 @@ every rise of ``ENABLE`` and plays the top's ``floor_hold`` gate on the link's f
      - 39
 
 The late drops are upstream singles that waited in the bench's upstream queue behind a full FIFO for
-longer than CASCADE_SKEW. A cascade input without its late check and a link that leaves the oldest buffered
-single out of the heartbeat time both fail the bench on its first seed. So do each of the following
-faults, each applied alone to a copy: a sort that releases during the hold, a merge that takes
-upstream singles during the hold (with its assertion removed), A formed without ``TIME_OFFSET``, a
-merge that compares an upstream single with the sort's buffer head instead of its watermark, and
-bridging heartbeats that stop when ``ENABLE`` falls.
+longer than CASCADE_SKEW. A cascade input without its late check and a link that leaves the oldest
+buffered single out of the heartbeat time both fail the bench on its first seed. So do each of the
+following faults, each applied alone to a copy: a sort that releases during the hold, a merge that
+takes upstream singles during the hold (with its assertion removed), A formed without
+``TIME_OFFSET``, a merge that compares an upstream single with the sort's buffer head instead of its
+watermark, and bridging heartbeats that stop when ``ENABLE`` falls.

@@ -93,6 +93,7 @@ module fc_dig
   dig_single_t                    merged_single;
   wmark_t                         merged_floor;
   wmark_t                         link_floor;
+  logic                           floor_hold;
   wmark_t                         heartbeat_time;
   casc_count_t                    casc_count;
   logic                           heartbeat_sent;
@@ -177,6 +178,7 @@ module fc_dig
       .out_ready_i(local_ready),
       .out_o      (local_single),
       .out_wmark_o(local_wmark),
+      .hold_i     (floor_hold),
       .drop_o     (sort_drop)
   );
 
@@ -186,7 +188,9 @@ module fc_dig
       .enable_i        (cfg.enable),
       .cascade_enable_i(cfg.cascade_enable),
       .skew_i          (cfg.cascade_skew),
+      .time_offset_i   (cfg.time_offset),
       .time_i          (module_time),
+      .floor_hold_i    (floor_hold),
       .heartbeat_time_i(heartbeat_time),
       .casc_tvalid_i   (casc_tvalid_i),
       .casc_tready_o   (casc_ready),
@@ -202,9 +206,9 @@ module fc_dig
       .count_o         (casc_count)
   );
 
-  // The watermarks carry the old time base through the pipeline for about 20 cycles after a time
-  // load or an offset change, so the link's floor is held unknown for 32 cycles, as after reset, and
-  // a link enabled meanwhile sends neither a heartbeat nor a single of the old base.
+  // The watermarks need about 20 cycles to carry a new time base through the pipeline, so the link's
+  // floor is held unknown for 32 cycles after the reset release, an applied time load or an offset
+  // change, and a link enabled meanwhile sends neither a heartbeat nor a single of the old base.
   localparam int unsigned SettleCycles = 32;
 
   logic signed [DigTimeOffsetW-1:0] offset_q;
@@ -216,7 +220,7 @@ module fc_dig
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       offset_q <= '0;
-      settle_q <= '0;
+      settle_q <= 6'(SettleCycles);
     end else begin
       offset_q <= cfg.time_offset;
       if (time_status.applied) begin
@@ -229,9 +233,11 @@ module fc_dig
     end
   end
 
+  assign floor_hold = offset_changed || settle_q != '0;
+
   always_comb begin
     link_floor = merged_floor;
-    if (offset_changed || settle_q != '0) begin
+    if (floor_hold) begin
       link_floor.valid = 1'b0;
     end
   end

@@ -27,7 +27,9 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export MACRO_PLACE_HALO = 5 5
+# the 20 register files of the hold queue find no tiling at 25 percent with 5 um halos
+FC_HALO_fc_coinc_hold = 2 2
+export MACRO_PLACE_HALO = $(or $(FC_HALO_$(FC_TOP)),5 5)
 
 # Overflow left by global routing around the register file macros is handed to the detailed
 # router, whose DRC count decides the run.

@@ -467,7 +467,9 @@ unit testbench.
        isolated pulse above about 10 ``PILEUP`` was flagged, or dropped in reject mode, and a real
        second pulse on that tail was then missed.
      - critical
-     - The valley relaxes toward zero by an eighth every sample, faster than the tail recovers.
+     - A negative valley relaxes toward zero by an eighth every sample, faster than the tail
+       recovers. A positive valley is held, because relaxing it turned the flat top of a pulse near
+       full scale into a second edge (11 of 80,000 isolated pulses of 3,810 to 3,930 counts at E 1).
      - ``pileup_isolated``, ``pileup_isolated_reject``, ``pileup_tail_pair``, channel unit testbench
    * - DG10
      - A trigger that fired inside the gate, with no pile-up edge, was dropped without a trace, so the

@@ -66,12 +66,13 @@ every edge and hide a second pulse.
 
 A pile-up edge is a rise of p by at least the ``PILEUP`` threshold above a valley that follows the
 lowest value of p since it last peaked, so that a second pulse is seen while p is still high from
-the first one or on its falling tail. The valley relaxes toward zero by an eighth in every sample,
-faster than the 9.5 % per sample of a 40 ns tail, so the slow recovery of a pulse's own tail makes no
-edge. The detector keeps a 14-bit signed valley v and a phase, rising or falling. For each sample n:
+the first one or on its falling tail. A negative valley relaxes toward zero by an eighth in every
+sample, faster than the 9.5 % per sample of a 40 ns tail, so the slow recovery of a pulse's own tail
+makes no edge. The detector keeps a 14-bit signed valley v and a phase, rising or falling. For each sample n:
 
 * While the channel is not active, the detector is falling and v[n] = p[n].
-* Falling, the relaxed valley is the 14-bit signed u = v[n - 1] - (v[n - 1] >> 3). A pile-up edge
+* Falling, the relaxed valley is the 14-bit signed u = v[n - 1] - (v[n - 1] >> 3) when v[n - 1] is
+  negative, and u = v[n - 1] otherwise, so a valley on a pulse's own rise stays put. A pile-up edge
   is at sample n when the 15-bit signed p[n] - u >= ``PILEUP``, and the detector then turns rising
   with v[n] = p[n]. Without an edge, v[n] = min(p[n], u).
 * Rising, v[n] = p[n]. The detector turns falling at the first sample with p[n] < p[n - 1], and no

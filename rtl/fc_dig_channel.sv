@@ -164,7 +164,9 @@ module fc_dig_channel
   assign fire = active && armed_q && (signal >= $signed({1'b0, chan_cfg_i.threshold}));
   assign pileup_diff = (pulse_cfg_i.pileup_delay == PileupDelayW'(2)) ? signal - signal_q[1] :
       signal - signal_q[0];
-  assign relaxed = level_q - (level_q >>> 3);
+  // A positive valley is not relaxed, because it sits on a pulse's own rise, where a relaxed
+  // reference would turn a flat top into a second edge.
+  assign relaxed = level_q[PileupW-1] ? level_q - (level_q >>> 3) : level_q;
   assign climb = RiseW'(pileup_diff) - RiseW'(relaxed);
   assign pileup_limit = RiseW'({1'b0, pulse_cfg_i.pileup_threshold});
   assign edge_seen = active && !rising_q && (climb >= pileup_limit);

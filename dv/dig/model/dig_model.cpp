@@ -120,7 +120,7 @@ void Channel::step(unsigned sample, uint64_t time, bool active, const Settings& 
     rising_ = false;
     level_ = p;
   } else if (!rising_) {
-    int32_t relaxed = level_ - (level_ >> 3);
+    int32_t relaxed = level_ < 0 ? level_ - (level_ >> 3) : level_;
     edge = p - relaxed >= static_cast<int32_t>(settings.pileup_threshold);
     rising_ = edge;
     level_ = edge ? p : std::min(relaxed, p);

@@ -86,7 +86,7 @@ class ChannelModel {
     s_.push_back(sn);
     c_.push_back(16 * at(s_, n - cfg.delay) - cfg.fraction * sn);
     const int pileup = sn - at(s_, n - cfg.pileup_delay);
-    const int relaxed = level_ - (level_ >> 3);
+    const int relaxed = level_ < 0 ? level_ - (level_ >> 3) : level_;
     const bool edge = active && !rising_ && pileup - relaxed >= cfg.pileup_threshold;
     if (!active) {
       rising_ = false;

@@ -115,6 +115,9 @@ A block whose file list is missing fails every target.
    * - ``stress.list``
      - random scans with links that drop out, fall silent and stall, write-channel stalls, active
        table writes, and random epoch, frame and gate switches, late arms and cancels
+   * - ``banks.list``
+     - FOV and SPAN writes in the first accesses after switch done with zero-wait reads, and per-epoch
+       pile-up reject and histogram enables changed at T
 
 Some banks of ``stress_mix`` ask the histogrammer for more increments than it takes, and the links
 are then held back. A switch must be done 40 us after its slot plus the largest backlog B(p) of the
@@ -167,6 +170,56 @@ Each script builds its own Verilator harness with assertions on and runs fixed s
 entries of ``make test``. With ``FC_COVERAGE_DIR`` set, the link bench of ``dv/unit/merge``, the
 coincidence bench and the histogram bench are built with ``--coverage-user`` and write the hits of
 the RTL cover points into that folder, one file per run.
+
+Digitizer
+---------
+
+The digitizer is checked the same way against its own transaction-level model (``dv/dig/model``),
+written from *Digitizer interface* and *Digitizer processing* without reference to the RTL. The
+top-level testbench (``dv/dig/tb``) drives every channel in every cycle from pulse generators or
+from the SiPM, shaper and ADC model (a 40 ns scintillation decay, photoelectron statistics, a
+two-pole shaper with an 8 ns rise, noise, dark counts, baseline drift and clipping), plays upstream
+digitizer streams with their own heartbeats into the cascade input, and applies random back-pressure
+on the link. The model is fed the exact samples driven and gives every single, counter and interrupt
+bit. A checker on every link beat enforces the Fuchu-CDU link contract: format, time order with the
+37-bit extension, the heartbeat promise, no step of 2^14 LSB or more, and heartbeat spacing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - list in ``dv/tests/cases/dig``
+     - contents
+   * - ``basic.list``
+     - register access in the first cycle after reset, reset in mid-traffic, time load on sync and
+       its refusal, settings refused while enabled
+   * - ``pileup.list``
+     - each row of the pile-up table, pairs swept from 0 to twice ``INSPECT`` over every D and E,
+       reject mode, a crossing with c exactly 0, channel errors and extreme settings
+   * - ``cascade.list``
+     - merge and tie order, errors, stalls that make upstream singles late, an upstream that stops,
+       never starts, or is re-enabled after more than 2^37 LSB
+   * - ``link.list``
+     - long link stalls with correlated hits, heartbeats due while singles are buffered, heartbeat
+       spacing and schedule
+   * - ``model.list``
+     - the counterexamples of the ordering model (sort overflow, late floor, heartbeat floor)
+   * - ``review.list``
+     - the design review cases DG9 to DG15
+   * - ``random.list``
+     - random settings, fine-time tables, cascade traffic, back-pressure, stalls and resets
+   * - ``targets.list``
+     - the target measurements, each printing its figure
+
+The channel (``dv/dig/unit/channel``), the interpolation (``dv/dig/unit/interp``) and the sort,
+cascade and link together (``dv/dig/unit/order``) have unit testbenches with references of their
+own. The system test (``dv/dig/system``) chains two 8-channel digitizers into one link of a
+``fc_cdu`` of 2 links without histogrammer or delayed window, through a module-link model from the
+250 MHz to the 425 MHz clock, and checks that the CDU accepts every single sent and that its
+counters agree. The ordering protocol is model-checked in Murphi (*Digitizer ordering*).
+
+Run for this release: ``make lint``, ``make elab``, ``make test`` and ``make mutants`` for the
+digitizer, and its Murphi model in ``make model``. Not run yet: coverage of the digitizer RTL,
+formal proofs, synthesis of the whole block, layout and gate-level simulation.
 
 Release
 -------

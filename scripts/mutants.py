@@ -92,7 +92,7 @@ BLOCKS = {
 REDUCED_SIZE = {
     "cdu": {"smoke": 4, "table_readback": 4, "list_flush": 4},
     "dig": {"random_mix": 8, "time_load": 8, "heartbeat_spacing": 8, "cascade_reenable": 8,
-            "cascade_errors": 8},
+            "cascade_errors": 8, "reset_access": 8},
 }
 
 block_name = "cdu"

@@ -51,6 +51,8 @@ std::string test_reset_access(const TestArgs& args) {
   expect_read(bench, FC_DIG_CASCADE_SKEW, FC_DIG_CASCADE_SKEW_RESET, "CASCADE_SKEW");
   expect_read(bench, FC_DIG_TIME_OFFSET, 0, "TIME_OFFSET");
   expect_read(bench, FC_DIG_IRQ_RAW, 0, "IRQ_RAW");
+  expect_read(bench, FC_DIG_STATUS, 0, "STATUS");
+  expect_read(bench, FC_DIG_SNAPSHOT, 0, "SNAPSHOT");
   for (int n = 0; n < kChannels; n += 7) {
     expect_read(bench, FC_DIG_THRESHOLD(n), FC_DIG_THRESHOLD_RESET, "THRESHOLD");
     expect_read(bench, FC_DIG_BASELINE(n), 0, "BASELINE");

@@ -22,6 +22,8 @@ runs=(
   "csr_switch:fc_csr_switch:"
   "csr_irq:fc_csr_irq:"
   "csr_table:fc_csr_table:"
+  "csr_banks:fc_csr_banks:"
+  "hist_pending8:fc_hist_pending:Depth=8,Lines=8"
 )
 selected=${PNR_RUNS:-$(printf '%s\n' "${runs[@]}" | cut -d: -f1)}
 

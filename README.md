@@ -78,10 +78,8 @@ Each feature below is wired into `fc_cdu` and exercised by the top-level tests n
 
 ## Measured results
 
-Each target of the requirements is listed beside its figure. Figures are from this tree, except the
-gate-level runs, which ran before the list-mode outstanding queue and ring restart changes (they
-touch none of the netlist units), and the 2-link cell count of the whole block, taken on an earlier
-tree.
+Each target of the requirements is listed beside its figure. Figures are from this tree, except
+four unit layouts made on the release 1.0 RTL of those units, as the layout table says.
 
 | figure | value | target | measured by |
 |---|---|---|---|
@@ -95,11 +93,11 @@ tree.
 | histogram count latency, random scans | max 2094 ns at 1 M/s and 40 M/s | 2.5 us | `make test` (`hist_latency`, seeds 1 and 2) |
 | histogram count latency, worst case built from the design | 2581 ns to the write beat (missed), 2808 ns derived bound | 2.5 us | `make test` (`hist_worst_latency`), `doc/hist.rst` |
 | synthesis, full size, slow corner before placement | 551,354 cells, 310,896 um2, worst setup slack +446 ps and worst hold slack +47.8 ps at 2353 ps | no negative slack | `make synth` |
-| layout of every module, WC and BC corners | 12 clean runs (below) cover 19 of the 38 modules of `rtl/fc_cdu.f` (missed) | every module in a clean layout | `make pnr` |
+| layout of every module, WC and BC corners | 13 clean runs (below) cover 18 of the 33 modules of `fc_cdu` (missed) | every module in a clean layout | `make pnr` |
 | layout of the whole block | not laid out (missed): 273,764 cells at 2 links with the histogrammer at 8 lines, against about 40,000 that fit in memory | laid out whole at a reduced size | `make synth` at 2 links |
-| gate-level reset from unknown state, whole netlist at 2 links, histogrammer at 8 lines | every control output known (273,764 cells) | | `make gls` (Icarus) |
-| gate-level top-level tests on the whole flat netlist at 2 links | 10 top-level tests end as the RTL does at 2 links, on the tree before the bank change; `smoke` fails at 2 links on RTL and netlist alike (a register write it makes is refused at 2 links) | one top-level test passes | `make gls` (Verilator) |
-| gate-level top-level test, 4 links, the laid-out units as netlists in the RTL top | `smoke` passes with 4 `fc_ingress` netlists (5,260 cells each), `fc_coinc_prompt` (3,346) and `fc_coinc_delayed` (4,806), on the release 1.0 tree | one top-level test passes | `make gls` (Verilator) |
+| gate-level top-level test on the whole netlist, 4 links, histogrammer at 8 lines, both build options on | `smoke` passes on the 291,868-cell netlist, flattened in Yosys to 704,357 primitives and built by Verilator with the C++ at -O0 | one top-level test passes | `make gls` (Verilator) |
+| gate-level reset from unknown state, the same netlist | every control output known | | `make gls` (Icarus) |
+| gate-level top-level test, the laid-out units as netlists in the RTL top | `smoke` passes at 4 links | one top-level test passes | `make gls` (Verilator) |
 | histogram cache models | 5.69 M and 3.81 M states, no error, 64 s and 162 s | under 5 min each | `make model` |
 | line and branch coverage of the `fc_cdu` RTL | 96.6 % of lines, 98.0 % of branches; 109 of 109 cover points hit with the unit testbenches' points merged, none waived | 90 % | `make coverage` |
 | formal proofs | 23 of 23 pass: 16 complete proofs, 1 bounded at 24 cycles, 6 cover runs | | `make formal` |
@@ -123,7 +121,26 @@ percent core. Every run listed as clean has every net routed, no router DRC viol
 setup or hold slack at WC and BC, and minimum and maximum delays on every port, taken against the
 clock at one of the unit's own flops. Slack is in ps.
 
-LAYOUT_TABLE
+| run | top and parameters | cells | core | WC setup / hold | BC setup / hold | modules covered |
+|---|---|---|---|---|---|---|
+| `merge4` | `fc_merge` at 4 links | 9,224 | 40 % | +287.9 / +58.7 | +642.4 / +23.7 | `fc_merge`, `fc_merge_node`, `fc_skid` |
+| `listmode` | `fc_listmode` | 7,695 | 40 % | +569.5 / +65.0 | +1128.1 / +13.3 | `fc_listmode`, `fc_fifo`, `fc_ram_1r1w` |
+| `ingress` | `fc_ingress` | 5,939 | 40 % | +787 / +58.2 | +1250 / +3.4 | `fc_ingress`, `fc_fifo`, `fc_ram_1r1w` |
+| `coinc_prompt` | `fc_coinc_prompt` | 3,645 | 40 % | +708 / +100.5 | +836 / +51.6 | `fc_coinc_prompt` |
+| `coinc_delayed` | `fc_coinc_delayed` | 5,496 | 40 % | +581 / +98.7 | +868 / +51.4 | `fc_coinc_delayed` |
+| `axi_mux` | `fc_axi_mux` | 7,433 | 40 % | +1056 / +102.8 | +1361 / +50.4 | `fc_axi_mux`, `fc_skid`, `fc_fifo` |
+| `coinc_former` | `fc_coinc_former` | 5,744 | 40 % | +320.2 / +92.0 | +660.4 / +41.6 | `fc_coinc_former` |
+| `coinc_hold` | `fc_coinc_hold` | 5,419 and 20 register file macros | 25 % | +572.0 / +65.2 | +770.6 / +17.7 | `fc_coinc_hold` |
+| `csr_banks` | `fc_csr_banks` | 4,410 | 40 % | +269.2 / +87.0 | +615.9 / +40.1 | `fc_csr_banks` |
+| `hist_pending8` | `fc_hist_pending` at 8 entries and 8 lines | 3,645 | 40 % | +538.8 / +103.6 | +758.3 / +49.3 | `fc_hist_pending` |
+| `csr_switch`, `csr_irq`, `csr_table` | those units | 887, 598, 872 | 40 % | every slack positive | every slack positive | `fc_csr_switch`, `fc_csr_irq`, `fc_csr_table` |
+
+The `ingress`, `coinc_prompt`, `coinc_delayed` and `axi_mux` runs were made on the release 1.0 RTL,
+whose files for those units and the package types they use are unchanged. The others ran on this
+tree. `hist8` (the histogrammer at 8 lines, 53,803 cells) was stopped at placement because it is
+past the size that fits, `calib2` (calibration at 2 links, 27,875 cells) was stopped at macro
+placement for time, and `fc_rst_sync` alone failed twice (a core too narrow for a flip-flop, then
+a power grid that does not fit a thin core).
 
 ## Digitizer
 
@@ -179,9 +196,9 @@ from the samples driven.
 | pile-up flagging, pairs at the rise time plus 8 ns (16 ns) | 86.6, 86.7, 85.0, 87.2, 87.5, 79.5, 62.8 and 45.1 % for D of 1 to 8 (missed) | 99 % | `make test` (`targets_pileup_d1` to `d8`) |
 | latency from the crossing sample to the link, INSPECT 64 | at most 92 cycles against the bound m + I + 33 = 97 cycles of the interface page | the bound | `make test` (`targets_latency`) |
 | heartbeat spacing, link ready in 90 % of cycles | at most 52 ns while the link was ready in 90 % of the gap | 64 ns | `make test` (`targets_heartbeat`, `heartbeat_spacing`) |
-| chain of two digitizers into one `fc_cdu` link (2 links, no histogrammer or delayed window), 250 to 425 MHz link model | 3,052, 3,129 and 3,204 singles sent, every one accepted, no late, out-of-order, reference or format drop | every single accepted | `make test` (`dig:system`) |
+| chain of two digitizers into one `fc_cdu` link (2 links, no histogrammer or delayed window), 250 to 425 MHz link model | 2,775, 2,876 and 2,909 singles sent (seeds 1 to 3), every one accepted, no late, out-of-order, reference or format drop | every single accepted | `make test` (`dig:system`) |
 | ordering model: 2 channels, sort of 2, cascade, heartbeats | 1,958,542 states, no error, 175 s | no error | `make model` |
-| mutants of `fc_dig` | DIG_MUTANTS | at most 2 waived | `make mutants BLOCK=dig` |
+| mutants of `fc_dig` | 27 killed, 3 proved equivalent by eqy, none waived, of 30 | at most 2 waived | `make mutants BLOCK=dig` |
 
 ## Known issues
 
@@ -216,8 +233,10 @@ digitizer. Those runs do not fail `make test`, and every other run of the same t
 - Rewriting the active table bank during a scan faster than one entry per 10 cycles delays the
   singles and back-pressures the links. Nothing is lost.
 - Not every module of `fc_cdu` sits in a clean layout (missed). The machine ran at a load of 13 to
-  35 for most of the work, so a 9,000-cell run took about 75 minutes, and MODULES_NOT_LAID_OUT are
-  in no clean layout. `fc_coinc` has no size parameter and is about 75,000 cells, the histogrammer
+  35 for most of the work, so a 9,000-cell run took about 75 minutes, and `fc_cdu`, `fc_coinc`, `fc_coinc_fov`, `fc_coinc_history`,
+  `fc_lor`, `fc_hist`, `fc_hist_addr`, `fc_hist_exec`, `fc_hist_lines`, `fc_hist_mem`, `fc_calib`,
+  `fc_reorder`, `fc_ram_1rw`, `fc_csr`, `fc_csr_counters` and `fc_rst_sync` are in no clean layout. `fc_coinc` has no size parameter (the sorter's sizes are package constants) and is about
+  75,000 cells, `fc_csr` (about 19,000 cells at 2 links) was not run for time, the histogrammer
   is 53,803 cells at its smallest sizes, because the register array of `fc_hist_exec` and the
   address and line units do not shrink with its parameters, and `fc_lor` with its queues is 61,650
   cells. `fc_rst_sync` alone (9 cells) failed detailed placement twice in a core too narrow for a
@@ -225,9 +244,8 @@ digitizer. Those runs do not fail `make test`, and every other run of the same t
 - The block is not laid out whole. At 2 links with the histogrammer at 8 lines it still has 273,764
   cells, because the histogrammer, the sorter and the registers do not scale with the link count,
   and the machines that run the flow hold about 40,000 cells.
-- The whole-netlist gate-level run covers 2 links, where the `smoke` test's register writes for a
-  third link are refused on RTL and netlist alike, so the passing top-level tests on the netlist are
-  others of the list (GLS_NOTE).
+- The gate-level run of the whole netlist is at 4 links, not 2: `smoke` drives links 0 to 3, and a
+  2-link build refuses their calibration-table writes, on RTL and netlist alike.
 - The Murphi model of the digitizer's ordering leaves out the enable, the time load, bridging
   heartbeats and the 2^14 LSB step limit, because its time cannot go backward. Those rules are
   checked by the ordering unit testbench and the top-level tests only.

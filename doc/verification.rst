@@ -224,8 +224,9 @@ formal proofs, synthesis of the whole block, layout and gate-level simulation.
 Release
 -------
 
-The release is verified by the runs below. ``make ci`` runs the first six, on the release tree from a
-clean clone. The others ran outside CI on the trees their rows name.
+Release 1.1 of ``fc_cdu`` is verified by the runs below. ``make ci`` runs the first six, for both
+blocks, from a clean clone. The others ran outside CI on this tree, except four unit layouts made
+on the release 1.0 RTL of units that have not changed since.
 
 .. list-table::
    :header-rows: 1
@@ -233,66 +234,62 @@ clean clone. The others ran outside CI on the trees their rows name.
    * - method
      - target
      - result
-   * - Verilator ``-Wall`` and slang on the four build configurations
+   * - Verilator ``-Wall`` and slang on every build configuration
      - ``make lint``
-     - clean on all four configurations
-   * - Yosys elaboration of the four configurations
+     - clean on the four configurations of ``fc_cdu`` and the two of ``fc_dig``
+   * - Yosys elaboration of the same configurations
      - ``make elab``
      - no latch, loop, undriven or multiply driven net in any configuration
-   * - model self-test, unit testbenches and top-level lists
+   * - model self-tests, unit and system testbenches and top-level lists
      - ``make test``
-     - 204 of 207 runs pass, 3 fail as known issues
+     - every run passes except the known failures of the README, section Known issues
    * - SymbiYosys proofs
      - ``make formal``
      - 23 of 23 pass: 16 complete proofs, 1 bounded at 24 cycles, 6 cover runs
-   * - line, branch and cover-point coverage
+   * - line, branch and cover-point coverage of ``fc_cdu``
      - ``make coverage``
      - 96.6 % of lines (1,326 of 1,372), 98.0 % of branches (690 of 704), 109 of 109 cover points
        hit with the unit testbenches' points merged, none waived
    * - one-line mutants
      - ``make mutants``
-     - 29 killed and 3 proved equivalent by eqy, of 32, none waived
-   * - Murphi models of the histogram cache
+     - ``fc_cdu``: 29 killed and 3 proved equivalent of 32. ``fc_dig``: 27 killed and 3 proved
+       equivalent of 30. None waived.
+   * - Murphi models
      - ``make model``
-     - 5.69 M and 3.81 M states, no error, 64 s and 162 s
+     - histogram cache 5.69 M and 3.81 M states, no error, 64 s and 162 s (release 1.0 tree, models
+       unchanged); digitizer ordering 1,958,542 states, no error, 175 s
    * - full-size synthesis and timing before placement
      - ``make synth``
-     - 565,731 cells, 311,802 um2, worst setup slack +363 ps and hold slack +47.9 ps at the slow
-       corner, on the release RTL
+     - 551,354 cells, 310,896 um2, worst setup slack +446 ps and hold slack +47.8 ps at the slow
+       corner
    * - gate-level simulation
      - ``make gls``
-     - the smoke test passes at 4 links with ``fc_ingress``, ``fc_coinc_prompt`` and
-       ``fc_coinc_delayed`` as netlists in the RTL top, and the whole 4-link netlist leaves reset from
-       X with every control output known (Icarus), on the tree before the list-mode outstanding queue
-       and ring restart changes, which touch none of those units
-   * - layout by unit at the WC and BC corners
+     - the smoke test passes on the whole 4-link netlist with the histogrammer at 8 lines and both
+       build options on, and that netlist leaves reset from X with every control output known
+       (Icarus)
+   * - layout at the WC and BC corners
      - ``make pnr``
-     - ``fc_coinc_delayed``, ``fc_axi_mux``, ``fc_coinc_hold``, ``fc_coinc_prompt`` and ``fc_ingress``
-       routed with no DRC violation and no negative slack at WC and BC, on the release RTL
+     - 13 runs clean, covering 18 of the 33 modules of ``fc_cdu`` (README, section Measured results)
 
-The following were not run for the release.
+The following were not run or did not pass.
 
 .. list-table::
    :header-rows: 1
 
    * - check
      - reason
-   * - layout of the whole block
-     - At 2 links the block still has 326,724 cells, because the histogrammer, the register banks
-       and the sorter do not scale with the link count, and the machines that run the flow hold
-       about 40,000 cells. The block is laid out by unit instead.
-   * - layout of ``fc_csr_banks``
-     - It has 53,780 cells and no size parameter.
-   * - layout of ``fc_merge``, ``fc_csr_counters``, ``fc_calib``, ``fc_lor``, ``fc_listmode``,
-       ``fc_coinc_history``, ``fc_hist`` at 8 lines and its units
-     - Not run for time. ``fc_coinc_former`` and ``fc_coinc_fov`` were started at a 1 percent core
-       and stopped before detailed routing ended.
-   * - Verilator run of a top-level test on the whole 4-link netlist
-     - It did not verilate within 40 minutes. The laid-out units run as netlists inside the RTL top
-       instead, and the whole netlist runs only the Icarus reset check.
+   * - layout of ``fc_cdu`` whole, ``fc_coinc``, ``fc_lor``, ``fc_hist``, ``fc_calib`` and ``fc_csr``
+       and the units inside them that have no run of their own
+     - The sorter and ``fc_lor`` have no size parameter and are past 40,000 cells, the histogrammer
+       is 53,803 cells at its smallest sizes, and ``fc_calib`` and ``fc_csr`` were not finished for
+       time on a machine shared with the other work.
+   * - layout of ``fc_rst_sync``
+     - Two attempts failed: a 40 percent core is too narrow for a flip-flop row, and a thin core
+       leaves no room for the power grid.
    * - ``make ci`` pinned to two cores
-     - A run on the release tree was started and did not complete. From the CPU time of the full run
-       it would take about 112 minutes.
+     - Not run on this tree.
+   * - coverage, formal proofs, synthesis, layout and gate-level runs of ``fc_dig``
+     - Not built yet.
 
 Mutant analysis
 ---------------
@@ -410,8 +407,12 @@ or no longer held their text exactly once, and rows 31 to 37 were drawn in their
 21 had been taken out with them although their text still stands in ``rtl/fc_ingress.sv``, and they
 are back at the lines that now hold it. Rows 10, 17 and 22 are proved equivalent. No row is waived.
 Every other row is killed by the test named in its row. ``make mutants`` runs the rows of the units
-named in ``MUTANT_UNITS_cdu``, which holds every unit of ``cdu``, and ``MUTANT_UNITS_dig``, which
-is empty until the digitizer's rows are drawn.
+named in ``MUTANT_UNITS_cdu`` and ``MUTANT_UNITS_dig``, which hold every unit of each block.
+
+The table of ``dig`` holds 30 rows. Rows 1, 8 and 30 left it when their lines changed, and row 21
+because its mutant did not elaborate. Rows 31 to 34 were drawn in their place. Rows 13, 20 and 27 tie
+off slots of the collect tree's level arrays that no node reads, and are proved equivalent with
+``eqy`` after unused wires are purged. No row is waived.
 
 Formal proofs
 -------------

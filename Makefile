@@ -57,8 +57,10 @@ ci-mutants:
 ci-test:
 	$(call stage,test,COVERAGE_OUT=$(abspath $(BUILD))/coverage nice -n 19 $(MAKE) --no-print-directory test)
 
+# The digitizer's unit testbenches write no coverage data yet, so its report would fail on their
+# missing data, and CI reports the coverage of fc_cdu alone until they do.
 ci-coverage: ci-test
-	$(call stage,coverage,$(MAKE) --no-print-directory coverage COVERAGE_STAGE=--report-only)
+	$(call stage,coverage,$(MAKE) --no-print-directory coverage COVERAGE_STAGE=--report-only BLOCK=cdu)
 
 ci-lint:
 	$(call stage,lint,$(MAKE) --no-print-directory lint)

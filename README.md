@@ -99,10 +99,10 @@ four unit layouts made on the release 1.0 RTL of those units, as the layout tabl
 | gate-level reset from unknown state, the same netlist | every control output known | | `make gls` (Icarus) |
 | gate-level top-level test, the laid-out units as netlists in the RTL top | `smoke` passes at 4 links | one top-level test passes | `make gls` (Verilator) |
 | histogram cache models | 5.69 M and 3.81 M states, no error, 64 s and 162 s | under 5 min each | `make model` |
-| line and branch coverage of the `fc_cdu` RTL | 96.6 % of lines, 98.0 % of branches; 109 of 109 cover points hit with the unit testbenches' points merged, none waived | 90 % | `make coverage` |
+| line and branch coverage of the `fc_cdu` RTL | 96.7 % of lines, 97.9 % of branches; 109 of 109 cover points hit with the unit testbenches' points merged, none waived | 90 % | `make coverage` |
 | formal proofs | 23 of 23 pass: 16 complete proofs, 1 bounded at 24 cycles, 6 cover runs | | `make formal` |
 | mutants of `fc_cdu` | 29 killed, 3 proved equivalent, none waived, of 32 | at most 2 waived | `make mutants` |
-| CI run, both blocks | CI_FIGURE | 9,000 CPU s, 7,000 of them for `fc_cdu` | `.ci/run` (`make ci`) |
+| CI run, both blocks, clean clone, empty HOME and compiler cache, 8 cores | 21 min 39 s; 9,908 CPU seconds (missed): tests 4,006, mutants 4,798, formal 971, lint and elab 119; every test passes but the known failures, every mutant killed or proved equivalent | 9,000 CPU s, 7,000 of them for `fc_cdu` | `.ci/run` (`make ci`) |
 | CI run pinned to 2 cores | not measured on this tree: a 2-core run needs the machine otherwise idle for over an hour, which this tree's work did not leave | under 120 min | `taskset -c 0,1 make ci JOBS=2` |
 
 Full-size synthesis divides by unit as follows (`make synth`): ingress 169,099 (31 %), sorter
@@ -252,5 +252,14 @@ digitizer. Those runs do not fail `make test`, and every other run of the same t
 - The digitizer has no coverage target, formal proofs, synthesis, layout or gate-level run yet. A
   single channel synthesized alone at the slow corner has 6,144 cells and +1.41 ns setup slack at
   4 ns before placement, which puts 64 channels near 393,000 cells.
+- `make ci` took 9,908 CPU seconds for both blocks on a quiet 8-core machine, against 9,000, so
+  the share of `fc_cdu` is also past its 7,000. Mutant builds now compile at -O1 with split output
+  and no case tables, and top-level rows build at the lowest link count at which their test runs,
+  but the mutant stage still took 4,798 CPU seconds for 62 rows. A run of the digitizer's tests
+  alone took about 1,040 CPU seconds and of its mutants about 700, on a loaded machine. The
+  CDU's `scan_random` rows need all 32 links. A 2-core run was not made on this tree, so its time
+  is not known.
+- `make ci` reports the coverage of `fc_cdu` only. The digitizer's unit testbenches write no
+  coverage data yet, and its coverage target and cover points are not built.
 - The 64-channel digitizer testbench takes 8 to 13 minutes to build on 3 cores, most of it in the
   channel code, which is most of the digitizer's CI time.

@@ -37,7 +37,9 @@ each with one 48-bit compare level: the first registers the minimum of each pair
 second the minimum of the pairs and, if the node's record stays another cycle, that record's time.
 A record taken from a child is already covered by that child's earlier watermark. A record
 therefore crosses the tree in one cycle per level, and its watermark in two. A missing child of a
-partly used node repeats the first child's watermark.
+partly used node repeats the first child's watermark. The channels are identical and their records
+carry no channel number. Each node writes the number of the child it took into two bits of the
+record's channel number, the lowest two at the first level, so the number is complete at the root.
 
 The sort inserts a single by one compare per entry against the new single, which gives a
 thermometer of the entries the single goes before, and shifts those entries by one. A release and

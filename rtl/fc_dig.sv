@@ -61,10 +61,12 @@ module fc_dig
   fine_t                          fine_read_value;
 
   // channels
+  cycle_t                         sample_cycle_q;
+  cycle_t                         stage_cycle_q;
   sample_t        [ Channels-1:0] baseline;
   logic           [ Channels-1:0] record_valid;
   logic           [ Channels-1:0] record_ready;
-  chan_record_t   [ Channels-1:0] record;
+  queue_entry_t   [ Channels-1:0] record;
   wmark_t         [ Channels-1:0] record_wmark;
   chan_count_t    [ Channels-1:0] chan_count;
 
@@ -112,14 +114,23 @@ module fc_dig
       .status_o(time_status)
   );
 
+  // module time of the samples in the channels' front and record stages
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      sample_cycle_q <= '0;
+      stage_cycle_q  <= '0;
+    end else begin
+      sample_cycle_q <= module_time[TimeW-1:CycleShift];
+      stage_cycle_q  <= sample_cycle_q;
+    end
+  end
+
   for (genvar channel = 0; channel < Channels; channel++) begin : g_channel
-    fc_dig_channel #(
-        .Index(channel)
-    ) u_channel (
+    fc_dig_channel u_channel (
         .clk_i         (clk_i),
         .rst_ni        (rst_n),
         .sample_i      (adc_data_i[channel]),
-        .time_i        (module_time),
+        .cycle_i       (stage_cycle_q),
         .enable_i      (cfg.enable),
         .pulse_cfg_i   (cfg.pulse),
         .chan_cfg_i    (chan_cfg[channel]),

@@ -1,18 +1,14 @@
 module fc_dig_channel
   import fc_pkg::*;
   import fc_dig_pkg::*;
-#(
-    parameter int unsigned Index = 0
-) (
+(
     input logic clk_i,
     input logic rst_ni,
 
     // samples and settings
     input sample_t    sample_i,
-    // bits 7:0 of module time are always zero and are not read
-    /* verilator lint_off UNUSEDSIGNAL */
-    input time_t      time_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    // cycle of the sample in the record stage, two cycles behind sample_i
+    input cycle_t     cycle_i,
     input logic       enable_i,
     input pulse_cfg_t pulse_cfg_i,
     input chan_cfg_t  chan_cfg_i,
@@ -22,7 +18,7 @@ module fc_dig_channel
     // record queue
     output logic         record_valid_o,
     input  logic         record_ready_i,
-    output chan_record_t record_o,
+    output queue_entry_t record_o,
     output wmark_t       wmark_o,
 
     output chan_count_t count_o
@@ -46,8 +42,6 @@ module fc_dig_channel
 
   // input sample
   sample_t                             sample_q;
-  time_t                               sample_time_q;
-  time_t                               stage_time_q;
 
   // baseline
   logic                                track;
@@ -137,13 +131,13 @@ module fc_dig_channel
   energy_sum_t  [        SatDepth-1:0] pre_term;
   energy_sum_t  [      SatDepth/2-1:0] pre_pair;
   energy_sum_t  [      SatDepth/4-1:0] pre_quad;
-  chan_record_t                        record;
+  queue_entry_t                        record;
   logic                                keep;
   logic                                push;
   logic                                pop;
 
   // queue and watermark
-  chan_record_t [RecordQueueDepth-1:0] entry_q;
+  queue_entry_t [RecordQueueDepth-1:0] entry_q;
   logic         [          CountW-1:0] count_q;
   wmark_t                              wmark_q;
   time_t                               wmark_d;
@@ -223,8 +217,6 @@ module fc_dig_channel
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sample_q <= '0;
-      sample_time_q <= '0;
-      stage_time_q <= '0;
       accum_q <= '0;
       track_base_q <= '0;
       base_q <= '0;
@@ -239,8 +231,6 @@ module fc_dig_channel
       shift_q <= '0;
     end else begin
       sample_q <= sample_i;
-      sample_time_q <= {time_i[TimeW-1:CycleShift], CycleShift'(0)};
-      stage_time_q <= sample_time_q;
       accum_q <= accum_d;
       track_base_q <= track_base_d;
       base_q <= base;
@@ -326,8 +316,8 @@ module fc_dig_channel
 
   // time of sample m - 1, and the earliest a crossing still to come can have
   assign hit_offset = (start_q ? hit_back : '0) + BackW'(1);
-  assign hit_time   = stage_time_q - (time_t'(hit_offset) << CycleShift);
-  assign bound_time = stage_time_q - (time_t'(WmarkBack) << CycleShift);
+  assign hit_time   = {cycle_i - cycle_t'(hit_offset), CycleShift'(0)};
+  assign bound_time = {cycle_i - cycle_t'(WmarkBack), CycleShift'(0)};
 
   // gate sum of a new pulse, the samples before the trigger masked by pre
   always_comb begin
@@ -367,7 +357,6 @@ module fc_dig_channel
 
   // record of a finished pulse
   always_comb begin
-    record.channel = ChannelW'(Index);
     record.sample_time = found_time_q;
     record.cfd_before = before_q;
     record.cfd_after = after_q;

@@ -10,7 +10,7 @@ module fc_dig_collect
     // channel queues
     input  logic         [Channels-1:0] in_valid_i,
     output logic         [Channels-1:0] in_ready_o,
-    input  chan_record_t [Channels-1:0] in_i,
+    input  queue_entry_t [Channels-1:0] in_i,
     input  wmark_t       [Channels-1:0] in_wmark_i,
 
     // toward interpolation
@@ -41,9 +41,18 @@ module fc_dig_collect
   chan_record_t level_data [Levels+1][Channels];
   wmark_t       level_wmark[Levels+1][Channels];
 
+  // the nodes fill in the channel number, two bits per level
   for (genvar channel = 0; channel < Channels; channel++) begin : g_leaf
     assign level_valid[0][channel] = in_valid_i[channel];
-    assign level_data[0][channel] = in_i[channel];
+    assign level_data[0][channel] = '{
+            channel: '0,
+            sample_time: in_i[channel].sample_time,
+            cfd_before: in_i[channel].cfd_before,
+            cfd_after: in_i[channel].cfd_after,
+            energy_sum: in_i[channel].energy_sum,
+            energy_shift: in_i[channel].energy_shift,
+            pileup: in_i[channel].pileup
+        };
     assign level_wmark[0][channel] = in_wmark_i[channel];
     assign in_ready_o[channel] = level_ready[0][channel];
   end
@@ -76,7 +85,8 @@ module fc_dig_collect
       end
 
       fc_dig_collect_node #(
-          .Fanin(Fanin)
+          .Fanin(Fanin),
+          .Level(level)
       ) u_node (
           .clk_i      (clk_i),
           .rst_ni     (rst_ni),

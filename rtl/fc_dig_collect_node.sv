@@ -2,7 +2,8 @@ module fc_dig_collect_node
   import fc_pkg::*;
   import fc_dig_pkg::*;
 #(
-    parameter int unsigned Fanin = 4
+    parameter int unsigned Fanin = 4,
+    parameter int unsigned Level = 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -21,6 +22,7 @@ module fc_dig_collect_node
   `include "fc_assert.svh"
 
   localparam int unsigned PointerW = $clog2(Fanin);
+  localparam int unsigned DigitLsb = (Level - 1) * PointerW;
 
   function automatic wmark_t wmark_min(input wmark_t a, input wmark_t b);
     wmark_t lower;
@@ -72,6 +74,7 @@ module fc_dig_collect_node
       for (int unsigned child = 0; child < Fanin; child++) begin
         if (grant[child]) begin
           out_q <= in_i[child];
+          out_q.channel[DigitLsb+:PointerW] <= PointerW'(child);
         end
       end
     end
@@ -102,6 +105,7 @@ module fc_dig_collect_node
   assign out_wmark_o = wmark_q;
 
   `FC_ASSERT_INIT(node_fanin, Fanin == 4)
+  `FC_ASSERT_INIT(node_level, Level >= 1 && DigitLsb + PointerW <= ChannelW)
   `FC_ASSERT(node_one_grant, $onehot0(grant))
   `FC_ASSERT(node_grant_valid, (grant & ~in_valid_i) == '0)
   `FC_ASSERT_HANDSHAKE(node_out, out_valid_o, out_ready_i, out_o)

@@ -54,6 +54,7 @@ package fc_dig_pkg;
   localparam int unsigned HeartbeatIntervalW = 4;
   localparam int unsigned MaxHeartbeatInterval = 12;
 
+  typedef logic [CycleCountW-1:0] cycle_t;
   typedef logic [SampleW-1:0] sample_t;
   typedef logic signed [SignalW-1:0] signal_t;
   typedef logic signed [CfdW-1:0] cfd_t;
@@ -98,7 +99,17 @@ package fc_dig_pkg;
     pulse_cfg_t                       pulse;
   } dig_cfg_t;
 
-  // channel record, the time is that of sample m-1 without the offset
+  // record in a channel queue, the time is that of sample m-1 without the offset
+  typedef struct packed {
+    time_t                   sample_time;
+    cfd_t                    cfd_before;
+    cfd_t                    cfd_after;
+    energy_sum_t             energy_sum;
+    logic [EnergyShiftW-1:0] energy_shift;
+    logic                    pileup;
+  } queue_entry_t;
+
+  // record with its channel number, which the collect tree fills in
   typedef struct packed {
     channel_t                channel;
     time_t                   sample_time;

@@ -19,7 +19,6 @@ namespace {
 
 constexpr int kTimeBits = 48;
 constexpr uint64_t kTimeMask = (uint64_t{1} << kTimeBits) - 1;
-constexpr int kChannelIndex = 5;
 constexpr int kFullScale = 4095;
 constexpr int kResetCycles = 4;
 constexpr int kQuietCycles = 24;
@@ -409,8 +408,7 @@ class Bench {
     seen.pileup = top_->record_pileup_o;
     const bool same = seen.time == expected.time && seen.before == expected.before &&
                       seen.after == expected.after && seen.energy == expected.energy &&
-                      seen.shift == expected.shift && seen.pileup == expected.pileup &&
-                      top_->record_channel_o == kChannelIndex;
+                      seen.shift == expected.shift && seen.pileup == expected.pileup;
     if (!same) {
       std::printf("FAIL cycle %" PRId64 ": record rtl time %012" PRIx64 " c %" PRId64 " %" PRId64
                   " energy %" PRId64 " shift %d pile-up %d, model time %012" PRIx64 " c %" PRId64

@@ -29,7 +29,6 @@ module tb_channel
     // record queue
     output logic                    record_valid_o,
     input  logic                    record_ready_i,
-    output logic [    ChannelW-1:0] record_channel_o,
     output logic [            47:0] record_time_o,
     output logic [        CfdW-1:0] record_before_o,
     output logic [        CfdW-1:0] record_after_o,
@@ -44,9 +43,11 @@ module tb_channel
 
   pulse_cfg_t   pulse_cfg;
   chan_cfg_t    chan_cfg;
-  chan_record_t record;
+  queue_entry_t record;
   wmark_t       wmark;
   chan_count_t  count;
+  cycle_t       sample_cycle_q;
+  cycle_t       stage_cycle_q;
 
   always_comb begin
     pulse_cfg.cfd_delay = cfd_delay_i;
@@ -65,13 +66,22 @@ module tb_channel
     chan_cfg.baseline = baseline_i;
   end
 
-  fc_dig_channel #(
-      .Index(5)
-  ) u_channel (
+  // module time of the sample in the record stage, as fc_dig supplies it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sample_cycle_q <= '0;
+      stage_cycle_q  <= '0;
+    end else begin
+      sample_cycle_q <= time_i[TimeW-1:CycleShift];
+      stage_cycle_q  <= sample_cycle_q;
+    end
+  end
+
+  fc_dig_channel u_channel (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .sample_i      (sample_i),
-      .time_i        (time_i),
+      .cycle_i       (stage_cycle_q),
       .enable_i      (enable_i),
       .pulse_cfg_i   (pulse_cfg),
       .chan_cfg_i    (chan_cfg),
@@ -83,7 +93,6 @@ module tb_channel
       .count_o       (count)
   );
 
-  assign record_channel_o = record.channel;
   assign record_time_o = record.sample_time;
   assign record_before_o = record.cfd_before;
   assign record_after_o = record.cfd_after;

@@ -497,17 +497,26 @@ module fc_dig_channel
   `FC_ASSERT(pulse_idle_inactive, !active |=> state_q == ChanIdle)
   `FC_ASSERT(events_exclusive, !(finish_q && gate_q))
 
+  // pulse states
   `FC_COVER(cov_state_idle, state_q == ChanIdle)
   `FC_COVER(cov_state_gate, state_q == ChanGate)
   `FC_COVER(cov_state_tail, state_q == ChanTail)
-  `FC_COVER(cov_edge_blanked, ongoing && edge_seen && age <= PulseAgeW'(PileupBlank))
-  `FC_COVER(cov_edge_in_gate, loss)
-  `FC_COVER(cov_edge_after_gate, second_start)
-  `FC_COVER(cov_edge_after_inspect, first_start && !armed_q && edge_seen)
+
+  // pile-up table rows
+  `FC_COVER(cov_pileup_blanked, ongoing && edge_seen && age <= PulseAgeW'(PileupBlank))
+  `FC_COVER(cov_pileup_in_gate, loss && edge_seen)
+  `FC_COVER(cov_trigger_in_gate, loss && fire)
+  `FC_COVER(cov_pileup_after_gate, second_start && edge_seen)
+  `FC_COVER(cov_trigger_after_gate, second_start && fire)
+  `FC_COVER(cov_pileup_after_inspect, first_start && !armed_q && edge_seen)
   `FC_COVER(cov_start_on_tail, first_start && on_tail)
-  `FC_COVER(cov_crossing_before_trigger, start_q && hit && hit_back > BackW'(1))
+
+  // errors
   `FC_COVER(cov_no_crossing, finish_q && !found_q)
-  `FC_COVER(cov_queue_loss, keep && !push)
+  `FC_COVER(cov_queue_full, keep && !push)
+  `FC_COVER(cov_pileup_loss, loss)
   `FC_COVER(cov_reject, finish_q && found_q && finish_flag_q && finish_reject_q)
+
+  `FC_COVER(cov_crossing_before_trigger, start_q && hit && hit_back > BackW'(1))
 
 endmodule

@@ -120,6 +120,6 @@ module fc_dig_collect
   `FC_ASSERT_HANDSHAKE(collect_out, out_valid_o, out_ready_i, out_o)
   `FC_ASSERT(collect_out_bound, out_valid_o && out_wmark_o.valid |-> !time_before(
                                 out_o.sample_time, out_wmark_o.value))
-  `FC_COVER(collect_stall, out_valid_o && !out_ready_i && in_valid_i != '0)
+  `FC_COVER(cov_collect_stall, out_valid_o && !out_ready_i && in_valid_i != '0)
 
 endmodule

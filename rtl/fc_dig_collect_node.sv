@@ -112,4 +112,8 @@ module fc_dig_collect_node
   `FC_ASSERT(node_wmark_bound, out_valid_o && out_wmark_o.valid |-> !time_before(
                                out_o.sample_time, out_wmark_o.value))
 
+  `FC_COVER(cov_node_stall, stay && in_valid_i != '0)
+  `FC_COVER(cov_node_wmark_held, stay && time_before(out_q.sample_time, wmark_min(
+                                                     pair_wmark_q[0], pair_wmark_q[1]).value))
+
 endmodule

@@ -277,18 +277,18 @@ single that is not held back by another one. I is ``INSPECT`` in samples.
      - 2
 
 A pulse whose crossing is at sample m (taken in cycle m) has its record complete no later than
-sample m + 3 + I, because its trigger is at most 3 samples after m. Its single can leave the sort
-once the watermark covers every record whose single could be earlier, which are the records of
-pulses with crossings up to sample m + 3, and therefore triggers up to sample m + 6, complete by
-sample m + 6 + I. With the latencies above, the single is presented on the link of a digitizer with
-its cascade input inactive by cycle
+sample m + 6 + I, because its trigger is at most 3 samples after m and it completes 3 samples after
+t + I. Its single can leave the sort once the watermark covers every record whose single could be
+earlier, which are the records of pulses with crossings up to sample m + 3, and therefore triggers
+up to sample m + 6, complete by sample m + 9 + I. With the latencies above, the single is presented
+on the link of a digitizer with its cascade input inactive by cycle
 
-   m + I + 33,
+   m + I + 36,
 
 and on the link of the k-th digitizer of a chain (the first one having its cascade input inactive) by
 cycle
 
-   m + I + 33 + 16 (k - 1).
+   m + I + 36 + 16 (k - 1).
 
 Each further digitizer adds 12 cycles of heartbeat interval, one cycle for a beat that is being
 presented when the heartbeat falls due, and 3 cycles from the upstream heartbeat to the merge.
@@ -297,9 +297,9 @@ the bound covers the singles of every digitizer in the chain. The bound holds wh
 ready. Every record that leaves the collect tree ahead of the single, every beat sent ahead of it
 and every cycle with ``link_tready_i`` low adds one cycle.
 
-With the largest ``INSPECT`` of 127 a chain of 16 digitizers presents every single within 400
-cycles (1.600 us) of its crossing sample. The upstream term of the k-th digitizer then trails module
-time plus ``TIME_OFFSET`` by at most (I + 46 + 16 (k - 2)) x 256 LSB, which the default
+With the largest ``INSPECT`` of 127 a chain of 16 digitizers presents every single within 403
+cycles (1.612 us) of its crossing sample. The upstream term of the k-th digitizer then trails module
+time plus ``TIME_OFFSET`` by at most (I + 49 + 16 (k - 2)) x 256 LSB, which the default
 ``CASCADE_SKEW`` of 128,000 LSB covers for every chain of up to 16 digitizers at any ``TIME_OFFSET``.
 
 Configuration registers
@@ -407,6 +407,11 @@ value that it would leave.
      - RW
      - 4
      - 3:0 ``ESHIFT``, 10:8 baseline shift k (0 selects the fixed baseline)
+   * - 0x054
+     - ``SHAPE``
+     - RW
+     - 0
+     - 8:0 ``SHAPE_RATIO`` (0 turns the shape check off), 31:16 ``SHAPE_MARGIN``
    * - 0x060
      - ``SNAPSHOT``
      - RW
@@ -493,10 +498,11 @@ write that clears ``ENABLE`` completes first, and the next access may then write
 keep c of the last few samples, computed with the D and F that applied then, so software writes
 ``CFD`` at least 8 cycles before it sets ``ENABLE``.
 
-A write to ``CONTROL``, ``HYSTERESIS``, ``PILEUP``, ``ENERGY`` or a channel register that completes in
-cycle w applies to every sample taken in cycle w and later. The settings that belong to a pulse
-(reject mode and ``ESHIFT``) are those that apply to its trigger sample. Every other setting applies
-sample by sample. A ``CRYSTAL`` or ``FINE`` write that completes in cycle w is seen by every record
+A write to ``CONTROL``, ``HYSTERESIS``, ``PILEUP``, ``ENERGY``, ``SHAPE`` or a channel register that
+completes in cycle w applies to every sample taken in cycle w and later. The settings that belong to a pulse
+(reject mode and ``ESHIFT``) are those that apply to its trigger sample, and the shape check uses
+the ``SHAPE`` value of the sample at which the pulse completes. Every other setting applies sample
+by sample. A ``CRYSTAL`` or ``FINE`` write that completes in cycle w is seen by every record
 that reaches the crystal map or the table in cycle w + 1 or later. Software that needs a clean cut
 writes them while no pulse is in flight. A write to ``CONTROL`` or ``CASCADE_SKEW`` changes the
 cascade input and the link from cycle w + 1, so a cascade beat accepted in cycle w is handled under
@@ -554,11 +560,11 @@ causes them, so tests take a snapshot once the pipeline is quiet.
    * - 2
      - flagged pulses with a crossing, in flag and reject mode
    * - 3
-     - pile-up losses (edges that could not become a record)
+     - pile-up losses (edges that could not become a record, and flagged pulses without a crossing)
    * - 4
      - queue losses (records that found the queue full)
    * - 5
-     - triggers without a crossing in their window
+     - unflagged pulses without a crossing in their window
    * - 6
      - saturated pulses (a sample of the gate at 4095)
 

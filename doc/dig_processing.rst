@@ -43,15 +43,24 @@ Trigger and re-arm
 ~~~~~~~~~~~~~~~~~~
 
 The leading-edge trigger fires at sample n when the channel is active, armed at sample n and s[n] >=
-``THRESHOLD``. It then disarms. A disarmed channel re-arms after a sample with s below the re-arm
-level ``THRESHOLD - HYSTERESIS``, taken as a signed value. The armed state after sample n is:
+``THRESHOLD``. It then disarms. A disarmed channel re-arms once s has stayed below the re-arm level
+``THRESHOLD - HYSTERESIS``, taken as a signed value, for four samples in a row. A single sample below
+it is not enough, because the photoelectron noise on a pulse's tail near the threshold (about 10
+counts RMS at 50 counts for a 511 keV pulse) crosses a hysteresis of 16 within a sample or two and
+would fire the trigger again on the same pulse. The channel counts the samples below the re-arm
+level in a 3-bit count b, which runs whether or not the channel is active:
+
+* b[n] = min(b[n - 1] + 1, 4), if s[n] < ``THRESHOLD - HYSTERESIS``,
+* b[n] = 0, otherwise.
+
+The armed state after sample n is:
 
 * armed, if the channel is not active for sample n,
 * disarmed, if the trigger fires at sample n,
-* armed, if s[n] < ``THRESHOLD - HYSTERESIS``,
+* armed, if b[n] = 4,
 * unchanged, otherwise.
 
-The channel is armed after reset.
+The channel is armed and b is 0 after reset.
 
 Timing and pile-up signals
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -85,10 +94,13 @@ Pulses
 
 A pulse starts at its trigger sample t. With G = ``GATE``, R = ``PRE`` and I = ``INSPECT``, its gate
 is the samples t - R to g = t - R + G - 1, which includes t because R < G. The pulse is in progress
-at the samples after t until it completes, at sample t + I at the latest. The channel handles one
-pulse at a time. For each sample n at which the channel is active, the rules below apply in order.
+at the samples after t until it completes, at sample t + I + 3 at the latest. The three samples
+beyond I cover the later trigger of a small second pulse. A large pulse triggers in the first or
+second sample after its onset, and a pulse of twice the threshold as late as the third, so a pair
+whose onsets are I samples apart is still inspected as one. The channel handles one pulse at
+a time. For each sample n at which the channel is active, the rules below apply in order.
 
-#. A pulse in progress whose sample t + I is n completes, and no pulse is then in progress.
+#. A pulse in progress whose sample t + I + 3 is n completes, and no pulse is then in progress.
 #. With no pulse in progress, a pulse starts at t = n if the trigger fires at n, or if a pile-up
    edge is at n while the channel is disarmed. It is flagged as sitting on a tail if s[n - 4] >=
    ``THRESHOLD - HYSTERESIS``, because a sample that far before the trigger is normally on the
@@ -103,8 +115,8 @@ Pile-up edges and triggers in the two samples after the trigger are ignored, bec
 to the pulse's own rise. A trigger inside the gate, which needs the first pulse to have fallen below
 the re-arm level, counts like a pile-up edge and does not start a pulse. After the gate the trigger is often
 still disarmed by the first pulse's tail, and rule 4 then lets the pile-up edge start the second
-pulse's own record, with its own window and gate. A pulse that starts more than I samples after the
-first one is not flagged by these rules, though it may sit on the tail (rule 2).
+pulse's own record, with its own window and gate. A pulse that starts I + 3 or more samples after
+the first one's trigger is not flagged by these rules, though it may sit on the tail (rule 2).
 
 .. list-table:: Second edge at sample t2 after a trigger at t
    :header-rows: 1
@@ -118,10 +130,10 @@ first one is not flagged by these rules, though it may sit on the tail (rule 2).
    * - t + 3 to g
      - flagged
      - no record, counted as a pile-up loss
-   * - g + 1 to t + I - 1
+   * - g + 1 to t + I + 2
      - flagged, completes at t2
      - starts at t2, flagged
-   * - t + I and later
+   * - t + I + 3 and later
      - complete
      - starts at t2 on the trigger, or on a pile-up edge while disarmed, and is flagged only if on
        a tail
@@ -129,13 +141,65 @@ first one is not flagged by these rules, though it may sit on the tail (rule 2).
 Each started pulse counts a trigger. Clearing the channel enable or ``ENABLE`` abandons a pulse in
 progress without a record or a count.
 
+Shape check
+~~~~~~~~~~~
+
+The edge rule cannot see a second pulse that arrives while the first is still near its peak,
+because the first pulse's differentiator then falls faster than the second one raises it. Such a
+pulse still adds its charge to the gate, so a pulse that completes by rule 1 without a flag is
+flagged when its energy sum is too large for its peak. With the energy sum S (see below), the peak
+
+   P = max(s[t], s[t + 1], s[t + 2], s[t + 3], s[t + 4]),
+
+R = ``SHAPE_RATIO`` and M = ``SHAPE_MARGIN``, the pulse is flagged if R is not zero and
+
+   16 S > R P + 16 M.
+
+Both sides are computed exactly as signed values (24 bits suffice, with S of 19 bits, P of 13 bits
+and R of 9 bits). R is the largest ratio of the energy sum to the peak, in sixteenths, that an
+isolated pulse of the detector reaches, and M covers the larger spread of that ratio in small
+pulses. The check uses the R and M that apply to the sample at which the pulse completes. A pulse
+that completes by rule 4 is already flagged, and the check does not apply to it.
+
+Recommended settings
+~~~~~~~~~~~~~~~~~~~~
+
+The pile-up settings depend on the pulse shape and the photoelectron statistics of the detector.
+The values below are recommended for a pulse of 8 ns rise (10 to 90 %) and 40 ns decay with about
+8 photoelectrons per keV and 2000 counts at 511 keV, with a threshold of 64 counts, ``GATE`` of 32
+and ``PRE`` of 2. A lower ``PILEUP``, ratio or margin flags more pairs, and also more isolated
+pulses through the photoelectron noise of their own decay.
+
+.. list-table::
+   :header-rows: 1
+
+   * - setting
+     - value
+   * - E
+     - 2
+   * - ``PILEUP`` threshold
+     - 256
+   * - ``SHAPE_RATIO``
+     - 208 (13.0)
+   * - ``SHAPE_MARGIN``
+     - 900
+
+E of 2 spans the whole rise of the pulse in one difference, so the edge of a small second pulse is
+about twice as high as with E of 1 for little more noise.
+
+Completion
+~~~~~~~~~~
+
 When a pulse completes, the channel finds its crossing, its energy and its saturation.
 
 * The crossing is the first sample m in the window t - 3 <= m <= g with c[m - 1] <= 0 < c[m]. The
-  fraction derived from it is therefore always below one. A pulse without a crossing makes no
-  record and is counted as a trigger without a crossing.
-* The energy sum is the signed sum of s[j] over the gate, t - R <= j <= g.
+  fraction derived from it is therefore always below one.
+* The energy sum S is the signed sum of s[j] over the gate, t - R <= j <= g.
 * The pulse is saturated, and counted once, if some x[j] of its gate is 4095.
+
+A pulse without a crossing makes no record. If it is flagged (by a second edge, a tail or the
+shape check), it is counted as a pile-up loss, because a second pulse inside the first one's window
+can remove the crossing. Otherwise it is counted as a trigger without a crossing.
 
 A pulse with a crossing makes a record of c[m - 1], c[m], T(m - 1), the energy sum, the pile-up flag
 and the ``ESHIFT`` and reject mode that applied to its trigger sample. A flagged record is counted as

@@ -85,6 +85,13 @@
 #define FC_DIG_ENERGY_BASELINE_SHIFT_MASK  0x00000700u
 #define FC_DIG_ENERGY_RESET                4u
 
+#define FC_DIG_SHAPE                       0x054u
+#define FC_DIG_SHAPE_RATIO_SHIFT           0
+#define FC_DIG_SHAPE_RATIO_MASK            0x000001ffu
+#define FC_DIG_SHAPE_MARGIN_SHIFT          16
+#define FC_DIG_SHAPE_MARGIN_MASK           0xffff0000u
+#define FC_DIG_SHAPE_RESET                 0u
+
 #define FC_DIG_SNAPSHOT                    0x060u
 #define FC_DIG_SNAPSHOT_START              0x00000001u
 #define FC_DIG_SNAPSHOT_BUSY               0x00000001u

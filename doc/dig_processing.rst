@@ -180,9 +180,9 @@ pulses through the photoelectron noise of their own decay.
    * - ``PILEUP`` threshold
      - 256
    * - ``SHAPE_RATIO``
-     - 208 (13.0)
+     - 206 (12.875)
    * - ``SHAPE_MARGIN``
-     - 900
+     - 1000
 
 E of 2 spans the whole rise of the pulse in one difference, so the edge of a small second pulse is
 about twice as high as with E of 1 for little more noise.

@@ -29,7 +29,7 @@ top = $(if $(filter dig_%,$*),fc_dig,fc_cdu)
 # reports as a synchronous use of an asynchronous reset
 VERILATOR_WAIVERS := -Wno-SYNCASYNCNET
 
-.PHONY: all lint test elab ci ci-mutants ci-test ci-coverage ci-lint ci-elab ci-formal model formal coverage mutants mutants-draw synth pnr gls clean
+.PHONY: all lint test elab ci ci-mutants ci-test ci-coverage ci-lint ci-elab ci-formal model pileup-sweep formal coverage mutants mutants-draw synth pnr gls clean
 
 all: lint test elab
 
@@ -97,6 +97,13 @@ test:
 
 model:
 	scripts/model.sh $(BUILD)/model-check
+
+# the digitizer's pile-up flagging measured on the reference model alone, SWEEP takes its options
+pileup-sweep:
+	@mkdir -p $(BUILD)/dig/sweep
+	g++ -std=c++17 -O2 -Idv/dig/model -Idv/dig/tb dv/dig/model/sweep/pileup_sweep.cpp dv/dig/model/dig_model.cpp \
+	  dv/dig/tb/sipm.cpp -o $(BUILD)/dig/sweep/pileup_sweep
+	$(BUILD)/dig/sweep/pileup_sweep $(SWEEP)
 
 formal:
 	FORMAL_JOBS=$(JOBS) formal/run.sh $(BUILD)/formal

@@ -33,6 +33,7 @@ void Channel::reset() {
   accumulator_ = 0;
   baseline_ = 0;
   armed_ = true;
+  below_ = 0;
   rising_ = false;
   level_ = 0;
   previous_p_ = 0;
@@ -64,6 +65,13 @@ void Channel::complete(std::vector<Record>& records) {
   }
   if (saturated) counts[kSaturated]++;
 
+  // shape check
+  if (!pulse_.flagged && settings.shape_ratio != 0) {
+    int64_t peak = signal(t);
+    for (uint64_t j = t + 1; j <= t + 4; j++) peak = std::max<int64_t>(peak, signal(j));
+    if (16 * sum > settings.shape_ratio * peak + 16 * int64_t{settings.shape_margin}) pulse_.flagged = true;
+  }
+
   for (uint64_t m = t - 3; m <= g; m++) {
     if (!(cfd(m - 1) <= 0 && cfd(m) > 0)) continue;
     Record record;
@@ -80,7 +88,8 @@ void Channel::complete(std::vector<Record>& records) {
     records.push_back(record);
     return;
   }
-  counts[kNoCrossing]++;
+  // a second pulse in the window can remove the crossing
+  counts[pulse_.flagged ? kPileupLoss : kNoCrossing]++;
 }
 
 void Channel::step(unsigned sample, uint64_t time, bool active, const Settings& settings,
@@ -136,7 +145,7 @@ void Channel::step(unsigned sample, uint64_t time, bool active, const Settings& 
     busy_ = false;
   } else {
     bool in_progress = busy_;
-    if (in_progress && n == pulse_.trigger + settings.inspect) {
+    if (in_progress && n == pulse_.trigger + settings.inspect + kInspectExtra) {
       complete(records);
       in_progress = false;
     }
@@ -156,11 +165,12 @@ void Channel::step(unsigned sample, uint64_t time, bool active, const Settings& 
   }
 
   // re-arm
+  below_ = s < rearm ? std::min(below_ + 1, kRearmSamples) : 0;
   if (!active)
     armed_ = true;
   else if (fires)
     armed_ = false;
-  else if (s < rearm)
+  else if (below_ == kRearmSamples)
     armed_ = true;
 }
 

@@ -38,6 +38,8 @@ struct Settings {
   unsigned inspect = 64;
   unsigned energy_shift = 4;
   unsigned baseline_shift = 0;
+  unsigned shape_ratio = 0;
+  unsigned shape_margin = 0;
 };
 
 struct ChannelSettings {
@@ -120,6 +122,9 @@ class Channel {
 
  private:
   static constexpr uint64_t kHistory = 256;
+  // samples past INSPECT before a pulse completes, and samples below the re-arm level to re-arm
+  static constexpr uint64_t kInspectExtra = 3;
+  static constexpr int kRearmSamples = 4;
 
   struct Pulse {
     uint64_t trigger = 0;
@@ -144,6 +149,7 @@ class Channel {
   uint32_t accumulator_ = 0;
   unsigned baseline_ = 0;
   bool armed_ = true;
+  int below_ = 0;
   // pile-up detector: phase, reference level and the previous p
   bool rising_ = false;
   int32_t level_ = 0;

@@ -396,7 +396,7 @@ value that it would leave.
      - ``HYSTERESIS``
      - RW
      - 16
-     - 11:0 re-arm hysteresis
+     - 11:0 re-arm hysteresis, 17:16 ``REARM_HOLD``
    * - 0x04C
      - ``PILEUP``
      - RW

@@ -44,11 +44,13 @@ Trigger and re-arm
 
 The leading-edge trigger fires at sample n when the channel is active, armed at sample n and s[n] >=
 ``THRESHOLD``. It then disarms. A disarmed channel re-arms once s has stayed below the re-arm level
-``THRESHOLD - HYSTERESIS``, taken as a signed value, for four samples in a row. A single sample below
-it is not enough, because the photoelectron noise on a pulse's tail near the threshold (about 10
-counts RMS at 50 counts for a 511 keV pulse) crosses a hysteresis of 16 within a sample or two and
-would fire the trigger again on the same pulse. The channel counts the samples below the re-arm
-level in a 3-bit count b, which runs whether or not the channel is active:
+``THRESHOLD - HYSTERESIS``, taken as a signed value, for H + 1 samples in a row, with H =
+``REARM_HOLD`` (0 to 3). With H = 0 a single sample below the level re-arms. The photoelectron noise
+on a pulse's tail near the threshold (about 10 counts RMS at 50 counts for a 511 keV pulse) can then
+cross a hysteresis of 16 within a sample or two and fire the trigger again on the same pulse, and
+about 1 % of isolated pulses are flagged that way. H = 3 removes these re-triggers. The channel
+counts the samples below the re-arm level in a 3-bit count b, which runs whether or not the channel
+is active:
 
 * b[n] = min(b[n - 1] + 1, 4), if s[n] < ``THRESHOLD - HYSTERESIS``,
 * b[n] = 0, otherwise.
@@ -57,7 +59,7 @@ The armed state after sample n is:
 
 * armed, if the channel is not active for sample n,
 * disarmed, if the trigger fires at sample n,
-* armed, if b[n] = 4,
+* armed, if b[n] > H,
 * unchanged, otherwise.
 
 The channel is armed and b is 0 after reset.
@@ -177,6 +179,8 @@ pulses through the photoelectron noise of their own decay.
      - value
    * - E
      - 2
+   * - ``REARM_HOLD``
+     - 3
    * - ``PILEUP`` threshold
      - 256
    * - ``SHAPE_RATIO``

@@ -69,6 +69,8 @@
 
 #define FC_DIG_HYSTERESIS                  0x048u
 #define FC_DIG_HYSTERESIS_MASK             0x00000fffu
+#define FC_DIG_HYSTERESIS_REARM_HOLD_SHIFT 16
+#define FC_DIG_HYSTERESIS_REARM_HOLD_MASK  0x00030000u
 #define FC_DIG_HYSTERESIS_RESET            16u
 
 #define FC_DIG_PILEUP                      0x04cu

@@ -102,7 +102,7 @@ model:
 pileup-sweep:
 	@mkdir -p $(BUILD)/dig/sweep
 	g++ -std=c++17 -O2 -Idv/dig/model -Idv/dig/tb dv/dig/model/sweep/pileup_sweep.cpp dv/dig/model/dig_model.cpp \
-	  dv/dig/tb/sipm.cpp -o $(BUILD)/dig/sweep/pileup_sweep
+	  dv/dig/tb/sipm.cpp dv/dig/tb/pileup_pairs.cpp -o $(BUILD)/dig/sweep/pileup_sweep
 	$(BUILD)/dig/sweep/pileup_sweep $(SWEEP)
 
 formal:

@@ -165,12 +165,12 @@ void Channel::step(unsigned sample, uint64_t time, bool active, const Settings& 
   }
 
   // re-arm
-  below_ = s < rearm ? std::min(below_ + 1, kRearmSamples) : 0;
+  below_ = s < rearm ? std::min(below_ + 1, kBelowLimit) : 0;
   if (!active)
     armed_ = true;
   else if (fires)
     armed_ = false;
-  else if (below_ == kRearmSamples)
+  else if (below_ > static_cast<int>(settings.rearm_hold))
     armed_ = true;
 }
 

@@ -31,6 +31,7 @@ struct Settings {
   unsigned cfd_fraction = 8;
   unsigned pileup_delay = 1;
   unsigned hysteresis = 16;
+  unsigned rearm_hold = 0;
   unsigned pileup_threshold = 64;
   bool pileup_reject = false;
   unsigned gate = 32;
@@ -122,9 +123,9 @@ class Channel {
 
  private:
   static constexpr uint64_t kHistory = 256;
-  // samples past INSPECT before a pulse completes, and samples below the re-arm level to re-arm
+  // samples past INSPECT before a pulse completes, and the limit of the count below the re-arm level
   static constexpr uint64_t kInspectExtra = 3;
-  static constexpr int kRearmSamples = 4;
+  static constexpr int kBelowLimit = 4;
 
   struct Pulse {
     uint64_t trigger = 0;

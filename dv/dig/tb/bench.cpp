@@ -196,10 +196,15 @@ void Bench::apply(const Event& event, uint64_t raw) {
       break;
     case FC_DIG_HYSTERESIS:
       s.hysteresis = v & FC_DIG_HYSTERESIS_MASK;
+      s.rearm_hold = (v & FC_DIG_HYSTERESIS_REARM_HOLD_MASK) >> FC_DIG_HYSTERESIS_REARM_HOLD_SHIFT;
       break;
     case FC_DIG_PILEUP:
       s.pileup_threshold = v & FC_DIG_PILEUP_THRESHOLD_MASK;
       s.pileup_reject = v & FC_DIG_PILEUP_REJECT_MASK;
+      break;
+    case FC_DIG_SHAPE:
+      s.shape_ratio = (v & FC_DIG_SHAPE_RATIO_MASK) >> FC_DIG_SHAPE_RATIO_SHIFT;
+      s.shape_margin = (v & FC_DIG_SHAPE_MARGIN_MASK) >> FC_DIG_SHAPE_MARGIN_SHIFT;
       break;
     case FC_DIG_ENERGY:
       s.energy_shift = (v & FC_DIG_ENERGY_SHIFT_MASK) >> FC_DIG_ENERGY_SHIFT_SHIFT;
@@ -235,9 +240,11 @@ void Bench::write_settings(const dig::Settings& s) {
   write(FC_DIG_HEARTBEAT, s.heartbeat_interval);
   write(FC_DIG_CFD, s.cfd_delay | s.cfd_fraction << 4 | s.pileup_delay << 8);
   write(FC_DIG_PULSE, s.gate | s.pre << 8 | s.inspect << 16);
-  write(FC_DIG_HYSTERESIS, s.hysteresis);
+  write(FC_DIG_HYSTERESIS, s.hysteresis | s.rearm_hold << FC_DIG_HYSTERESIS_REARM_HOLD_SHIFT);
   write(FC_DIG_PILEUP, s.pileup_threshold | (s.pileup_reject ? FC_DIG_PILEUP_REJECT_MASK : 0));
   write(FC_DIG_ENERGY, s.energy_shift | s.baseline_shift << 8);
+  if (s.shape_ratio != 0 || s.shape_margin != 0)
+    write(FC_DIG_SHAPE, s.shape_ratio | s.shape_margin << FC_DIG_SHAPE_MARGIN_SHIFT);
 }
 
 void Bench::write_channel(int channel, const dig::ChannelSettings& c) {

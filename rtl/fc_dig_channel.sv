@@ -33,7 +33,9 @@ module fc_dig_channel
   localparam int unsigned LevelW = SignalW + 1;
   localparam int unsigned RiseW = PileupW + 1;
   localparam int unsigned DiffW = BaselineAccW + 1;
-  localparam int unsigned PulseAgeW = InspectW;
+  localparam int unsigned PulseAgeW = InspectW + 1;
+  localparam int unsigned BelowW = $clog2(RearmRun + 1);
+  localparam int unsigned ShapeW = EnergySumW + 5;
   localparam int unsigned BackW = 3;
   localparam int unsigned WmarkBack = 4;
   localparam int unsigned CountW = 2;
@@ -72,6 +74,9 @@ module fc_dig_channel
   logic                                edge_seen;
   logic                                on_tail;
   logic                                armed_q;
+  logic                                below;
+  logic         [          BelowW-1:0] below_count;
+  logic         [          BelowW-1:0] below_q;
   logic                                active;
   logic         [        SatDepth-1:0] full_scale_q;
 
@@ -100,8 +105,19 @@ module fc_dig_channel
   logic                                gate_q;
   logic                                abandon_q;
   logic                                finish_flag_q;
+  logic                                finish_flag;
   logic                                finish_reject_q;
   logic         [    EnergyShiftW-1:0] finish_shift_q;
+
+  // shape check
+  signal_t                             peak_base;
+  signal_t                             peak_q;
+  logic         [     ShapeRatioW-1:0] shape_ratio_q;
+  logic         [    ShapeMarginW-1:0] shape_margin_q;
+  logic signed  [          ShapeW-1:0] shape_sum;
+  logic signed  [          ShapeW-1:0] shape_product;
+  logic signed  [          ShapeW-1:0] shape_bound;
+  logic                                shape_hit;
 
   // timing signal
   cfd_t                                cfd;
@@ -156,6 +172,9 @@ module fc_dig_channel
   assign threshold_level = level_t'({1'b0, chan_cfg_i.threshold});
   assign rearm_level = threshold_level - level_t'({1'b0, pulse_cfg_i.hysteresis});
   assign fire = active && armed_q && (signal >= $signed({1'b0, chan_cfg_i.threshold}));
+  assign below = level_t'(signal) < rearm_level;
+  assign below_count = !below ? '0 :
+      (below_q == BelowW'(RearmRun)) ? below_q : below_q + BelowW'(1);
   assign pileup_diff = (pulse_cfg_i.pileup_delay == PileupDelayW'(2)) ? signal - signal_q[1] :
       signal - signal_q[0];
   // A positive valley is not relaxed, because it sits on a pulse's own rise, where a relaxed
@@ -170,7 +189,7 @@ module fc_dig_channel
   assign gate_end = PulseAgeW'(pulse_cfg_i.gate) - PulseAgeW'(pulse_cfg_i.pre) - PulseAgeW'(1);
   assign in_pulse = state_q != ChanIdle;
   assign age = age_q + PulseAgeW'(1);
-  assign expire = in_pulse && (age == pulse_cfg_i.inspect);
+  assign expire = in_pulse && (age == PulseAgeW'(pulse_cfg_i.inspect) + PulseAgeW'(InspectExtra));
   assign ongoing = active && in_pulse && !expire;
   assign in_gate = state_q == ChanGate;
   assign first_start = active && !ongoing && (fire || (edge_seen && !armed_q));
@@ -191,6 +210,10 @@ module fc_dig_channel
       state_d = ChanTail;
     end
   end
+
+  // The peak starts from s[t] one sample after the trigger, so a pulse that starts at the sample
+  // where the previous one completes leaves that pulse's peak for the record stage.
+  assign peak_base = (age == PulseAgeW'(1)) ? signal_q[0] : peak_q;
 
   // tracked baseline, rounded candidates ahead of the select
   assign base_update = track && !in_pulse && armed_q && (signal < $signed(
@@ -224,6 +247,8 @@ module fc_dig_channel
       full_scale_q <= '0;
       pileup_q <= '0;
       armed_q <= 1'b1;
+      below_q <= '0;
+      peak_q <= '0;
       state_q <= ChanIdle;
       age_q <= '0;
       flag_q <= 1'b0;
@@ -237,11 +262,15 @@ module fc_dig_channel
       signal_q <= {signal_q[SignalDepth-2:0], signal};
       full_scale_q <= {full_scale_q[SatDepth-2:0], sample_q == FullScale};
       pileup_q <= pileup_diff;
+      below_q <= below_count;
+      if (in_pulse && age < PulseAgeW'(PeakSamples)) begin
+        peak_q <= (signal > peak_base) ? signal : peak_base;
+      end
       if (!active) begin
         armed_q <= 1'b1;
       end else if (fire) begin
         armed_q <= 1'b0;
-      end else if (level_t'(signal) < rearm_level) begin
+      end else if (below_count > BelowW'(pulse_cfg_i.rearm_hold)) begin
         armed_q <= 1'b1;
       end
       state_q <= state_d;
@@ -285,6 +314,8 @@ module fc_dig_channel
       finish_flag_q <= 1'b0;
       finish_reject_q <= 1'b0;
       finish_shift_q <= '0;
+      shape_ratio_q <= '0;
+      shape_margin_q <= '0;
     end else begin
       start_q <= start;
       finish_q <= finish;
@@ -293,6 +324,8 @@ module fc_dig_channel
       finish_flag_q <= flag_q || second_start;
       finish_reject_q <= reject_q;
       finish_shift_q <= shift_q;
+      shape_ratio_q <= pulse_cfg_i.shape_ratio;
+      shape_margin_q <= pulse_cfg_i.shape_margin;
     end
   end
 
@@ -355,6 +388,13 @@ module fc_dig_channel
     end
   end
 
+  // shape check of a pulse completed by expiry, against the settings of its last sample
+  assign shape_sum = ShapeW'(energy_q) <<< 4;
+  assign shape_product = $signed({1'b0, shape_ratio_q}) * ShapeW'(peak_q);
+  assign shape_bound = shape_product + ShapeW'($signed({1'b0, shape_margin_q, 4'b0}));
+  assign shape_hit = (shape_ratio_q != '0) && (shape_sum > shape_bound);
+  assign finish_flag = finish_flag_q || shape_hit;
+
   // record of a finished pulse
   always_comb begin
     record.sample_time = found_time_q;
@@ -362,11 +402,11 @@ module fc_dig_channel
     record.cfd_after = after_q;
     record.energy_sum = energy_q;
     record.energy_shift = finish_shift_q;
-    record.pileup = finish_flag_q;
+    record.pileup = finish_flag;
   end
 
   assign hit_back = BackW'(CfdLookback) - hit_slot;
-  assign keep = finish_q && found_q && !(finish_flag_q && finish_reject_q);
+  assign keep = finish_q && found_q && !(finish_flag && finish_reject_q);
   assign push = keep && (count_q != CountW'(RecordQueueDepth));
   assign pop = record_valid_o && record_ready_i;
 
@@ -474,10 +514,10 @@ module fc_dig_channel
     end else begin
       events_q.trigger <= start;
       events_q.sent <= pop;
-      events_q.flagged <= finish_q && found_q && finish_flag_q;
-      events_q.pileup_loss <= loss;
+      events_q.flagged <= finish_q && found_q && finish_flag;
+      events_q.pileup_loss <= loss || (finish_q && !found_q && finish_flag);
       events_q.queue_loss <= keep && !push;
-      events_q.no_crossing <= finish_q && !found_q;
+      events_q.no_crossing <= finish_q && !found_q && !finish_flag;
       events_q.saturated <= finish_q && saturated_q;
     end
   end
@@ -496,6 +536,7 @@ module fc_dig_channel
   `FC_ASSERT(search_exclusive, !(search_q && found_q))
   `FC_ASSERT(pulse_idle_inactive, !active |=> state_q == ChanIdle)
   `FC_ASSERT(events_exclusive, !(finish_q && gate_q))
+  `FC_ASSERT(losses_exclusive, !(loss && finish_q && !found_q && finish_flag))
 
   // pulse states
   `FC_COVER(cov_state_idle, state_q == ChanIdle)
@@ -510,12 +551,16 @@ module fc_dig_channel
   `FC_COVER(cov_trigger_after_gate, second_start && fire)
   `FC_COVER(cov_pileup_after_inspect, first_start && !armed_q && edge_seen)
   `FC_COVER(cov_start_on_tail, first_start && on_tail)
+  `FC_COVER(cov_shape_flag, finish_q && !finish_flag_q && shape_hit)
+  `FC_COVER(cov_rearm_held,
+            active && !armed_q && below && !fire && below_count <= BelowW'(pulse_cfg_i.rearm_hold))
 
   // errors
-  `FC_COVER(cov_no_crossing, finish_q && !found_q)
+  `FC_COVER(cov_no_crossing, finish_q && !found_q && !finish_flag)
   `FC_COVER(cov_queue_full, keep && !push)
   `FC_COVER(cov_pileup_loss, loss)
-  `FC_COVER(cov_reject, finish_q && found_q && finish_flag_q && finish_reject_q)
+  `FC_COVER(cov_flagged_no_crossing, finish_q && !found_q && finish_flag)
+  `FC_COVER(cov_reject, finish_q && found_q && finish_flag && finish_reject_q)
 
   `FC_COVER(cov_crossing_before_trigger, start_q && hit && hit_back > BackW'(1))
 

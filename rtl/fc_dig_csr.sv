@@ -91,6 +91,7 @@ module fc_dig_csr
     RegHysteresis,
     RegPileup,
     RegEnergy,
+    RegShape,
     RegSnapshot,
     RegIrqStatus,
     RegIrqEnable,
@@ -123,6 +124,7 @@ module fc_dig_csr
       10'h048: return RegHysteresis;
       10'h04C: return RegPileup;
       10'h050: return RegEnergy;
+      10'h054: return RegShape;
       10'h060: return RegSnapshot;
       10'h070: return RegIrqStatus;
       10'h074: return RegIrqEnable;
@@ -177,6 +179,9 @@ module fc_dig_csr
   logic           [              PreW-1:0]            pre_q;
   logic           [          InspectW-1:0]            inspect_q;
   sample_t                                            hysteresis_q;
+  logic           [        RearmHoldW-1:0]            rearm_hold_q;
+  logic           [       ShapeRatioW-1:0]            shape_ratio_q;
+  logic           [      ShapeMarginW-1:0]            shape_margin_q;
   sample_t                                            pileup_threshold_q;
   logic                                               pileup_reject_q;
   logic           [      EnergyShiftW-1:0]            energy_shift_q;
@@ -263,9 +268,10 @@ module fc_dig_csr
       RegHeartbeat: decode_data = 32'(heartbeat_q);
       RegCfd: decode_data = {22'b0, pileup_delay_q, cfd_fraction_q, cfd_delay_q};
       RegPulse: decode_data = {9'b0, inspect_q, 5'b0, pre_q, 2'b0, gate_q};
-      RegHysteresis: decode_data = 32'(hysteresis_q);
+      RegHysteresis: decode_data = {14'b0, rearm_hold_q, 4'b0, hysteresis_q};
       RegPileup: decode_data = {15'b0, pileup_reject_q, 4'b0, pileup_threshold_q};
       RegEnergy: decode_data = {21'b0, baseline_shift_q, 4'b0, energy_shift_q};
+      RegShape: decode_data = {shape_margin_q, 7'b0, shape_ratio_q};
       RegSnapshot: decode_data = {31'b0, snapshot_busy};
       RegIrqStatus: decode_data = 32'(irq_raw & irq_enable_q);
       RegIrqEnable: decode_data = 32'(irq_enable_q);
@@ -406,6 +412,9 @@ module fc_dig_csr
       pre_q <= PreReset;
       inspect_q <= InspectReset;
       hysteresis_q <= HysteresisReset;
+      rearm_hold_q <= '0;
+      shape_ratio_q <= '0;
+      shape_margin_q <= '0;
       pileup_threshold_q <= PileupThresholdReset;
       pileup_reject_q <= 1'b0;
       energy_shift_q <= EnergyShiftReset;
@@ -425,7 +434,10 @@ module fc_dig_csr
           pre_q <= written_q[10:8];
           inspect_q <= written_q[22:16];
         end
-        RegHysteresis: hysteresis_q <= written_q[SampleW-1:0];
+        RegHysteresis: begin
+          hysteresis_q <= written_q[SampleW-1:0];
+          rearm_hold_q <= written_q[17:16];
+        end
         RegPileup: begin
           pileup_threshold_q <= written_q[SampleW-1:0];
           pileup_reject_q <= written_q[16];
@@ -433,6 +445,10 @@ module fc_dig_csr
         RegEnergy: begin
           energy_shift_q   <= written_q[3:0];
           baseline_shift_q <= written_q[10:8];
+        end
+        RegShape: begin
+          shape_ratio_q  <= written_q[8:0];
+          shape_margin_q <= written_q[31:16];
         end
         RegIrqEnable: irq_enable_q <= written_q[DigIrqs-1:0];
         default: ;
@@ -597,6 +613,9 @@ module fc_dig_csr
     cfg_o.pulse.inspect = inspect_q;
     cfg_o.pulse.energy_shift = energy_shift_q;
     cfg_o.pulse.baseline_shift = baseline_shift_q;
+    cfg_o.pulse.rearm_hold = rearm_hold_q;
+    cfg_o.pulse.shape_ratio = shape_ratio_q;
+    cfg_o.pulse.shape_margin = shape_margin_q;
     for (int unsigned index = 0; index < Channels; index++) begin
       chan_cfg_o[index].enable = chan_enable_q[index];
       chan_cfg_o[index].threshold = threshold_q[index];

@@ -34,11 +34,17 @@ package fc_dig_pkg;
   localparam int unsigned InspectW = 7;
   localparam int unsigned EnergyShiftW = 4;
   localparam int unsigned BaselineShiftW = 3;
+  localparam int unsigned RearmHoldW = 2;
+  localparam int unsigned ShapeRatioW = 9;
+  localparam int unsigned ShapeMarginW = 16;
 
   // pulse window rules, in samples from the trigger
   localparam int unsigned CfdLookback = 3;
   localparam int unsigned TailLookback = 4;
   localparam int unsigned PileupBlank = 2;
+  localparam int unsigned InspectExtra = 3;
+  localparam int unsigned PeakSamples = 5;
+  localparam int unsigned RearmRun = 4;
   localparam int unsigned RecordQueueDepth = 2;
 
   // interpolation and fine time
@@ -82,6 +88,9 @@ package fc_dig_pkg;
     logic [InspectW-1:0]       inspect;
     logic [EnergyShiftW-1:0]   energy_shift;
     logic [BaselineShiftW-1:0] baseline_shift;
+    logic [RearmHoldW-1:0]     rearm_hold;
+    logic [ShapeRatioW-1:0]    shape_ratio;
+    logic [ShapeMarginW-1:0]   shape_margin;
   } pulse_cfg_t;
 
   typedef struct packed {

@@ -41,6 +41,14 @@ for seed in 21 22 23 24 25 26 27 28; do
   run --test=mixed --seed=$seed +verilator+seed+$seed
 done
 
+# the re-arm hold and the shape check
+run --test=shape_pairs --seed=41 +verilator+seed+41
+run --test=shape_pairs --seed=42 +verilator+seed+42
+run --test=rearm --seed=43 +verilator+seed+43
+for seed in 44 45 46 47; do
+  run --test=mixed_shape --seed=$seed +verilator+seed+$seed
+done
+
 # reset in mid-traffic, with pulses in progress and records queued
 run --test=mixed --seed=31 --reset-at=77777 +verilator+seed+31
 run --test=queue --seed=32 --reset-at=2100 +verilator+seed+32

@@ -49,6 +49,9 @@ struct Settings {
   int inspect = 40;
   int energy_shift = 4;
   int baseline_shift = 0;
+  int rearm_hold = 0;
+  int shape_ratio = 0;
+  int shape_margin = 0;
   bool enable = true;
   bool chan_enable = true;
   int threshold = 60;
@@ -104,11 +107,12 @@ class ChannelModel {
     const int rearm = cfg.threshold - cfg.hysteresis;
     const bool idle = !in_pulse_;
 
+    below_ = sn < cfg.threshold - cfg.hysteresis ? std::min(below_ + 1, 4) : 0;
     if (!active) {
       in_pulse_ = false;
     } else {
-      if (in_pulse_ && n == start_ + pulse_.inspect) {
-        complete(n);
+      if (in_pulse_ && n == start_ + pulse_.inspect + 3) {
+        complete(n, cfg);
         in_pulse_ = false;
       }
       if (!in_pulse_) {
@@ -123,7 +127,7 @@ class ChannelModel {
           }
         } else if (fire || (edge && age > 2)) {
           flag_ = true;
-          complete(n);
+          complete(n, cfg);
           begin(n, cfg, true);
         }
       }
@@ -138,7 +142,7 @@ class ChannelModel {
       armed_ = true;
     } else if (fire) {
       armed_ = false;
-    } else if (sn < rearm) {
+    } else if (below_ > cfg.rearm_hold) {
       armed_ = true;
     }
     last_base_ = base;
@@ -154,6 +158,7 @@ class ChannelModel {
   int last_pileup_ = 0;
   int64_t accum_ = 0;
   bool armed_ = true;
+  int below_ = 0;
   bool in_pulse_ = false;
   int64_t start_ = 0;
   bool flag_ = false;
@@ -177,7 +182,8 @@ class ChannelModel {
     counts[kTrigger]++;
   }
 
-  void complete(int64_t n) {
+  // cfg holds the settings of the sample at which the pulse completes
+  void complete(int64_t n, const Settings& cfg) {
     const int64_t gate_first = start_ - pulse_.pre;
     const int64_t gate_end = start_ + pulse_.gate - pulse_.pre - 1;
     int64_t crossing = -1;
@@ -191,8 +197,13 @@ class ChannelModel {
       saturated = saturated || at(x_, j) == kFullScale;
     }
     if (saturated) counts[kSaturated]++;
+    if (!flag_ && cfg.shape_ratio != 0) {
+      int64_t peak = at(s_, start_);
+      for (int64_t j = start_ + 1; j <= start_ + 4; j++) peak = std::max(peak, int64_t(at(s_, j)));
+      flag_ = 16 * energy > int64_t(cfg.shape_ratio) * peak + 16 * int64_t(cfg.shape_margin);
+    }
     if (crossing < 0) {
-      counts[kNoCrossing]++;
+      counts[flag_ ? kPileupLoss : kNoCrossing]++;
       return;
     }
     if (flag_) counts[kFlagged]++;
@@ -370,6 +381,9 @@ class Bench {
     top_->inspect_i = uint8_t(cfg.inspect);
     top_->energy_shift_i = uint8_t(cfg.energy_shift);
     top_->baseline_shift_i = uint8_t(cfg.baseline_shift);
+    top_->rearm_hold_i = uint8_t(cfg.rearm_hold);
+    top_->shape_ratio_i = uint16_t(cfg.shape_ratio);
+    top_->shape_margin_i = uint16_t(cfg.shape_margin);
     top_->chan_enable_i = cfg.chan_enable;
     top_->threshold_i = uint16_t(cfg.threshold);
     top_->baseline_i = uint16_t(cfg.baseline);
@@ -673,6 +687,72 @@ Scenario mixed(std::mt19937_64& rng) {
   return scenario;
 }
 
+// close pairs with the shape check on, swept from 0 to INSPECT + 4 in one-sample steps
+Scenario shape_pairs(std::mt19937_64& rng) {
+  Settings cfg;
+  cfg.gate = 24;
+  cfg.pre = 2;
+  cfg.inspect = 30;
+  cfg.pileup_delay = 2;
+  cfg.pileup_threshold = 200;
+  cfg.shape_ratio = 220;
+  cfg.shape_margin = 300;
+  const int steps = cfg.inspect + 5;
+  constexpr int kSpacing = 200;
+  Waveform wave(size_t(2 * steps * kSpacing + 300));
+  wave.baseline(200);
+  std::uniform_real_distribution<double> phase(0.0, 1.0);
+  std::uniform_real_distribution<double> amplitude(150.0, 2500.0);
+  for (int step = 0; step < 2 * steps; step++) {
+    const double first = 100 + step * kSpacing + phase(rng);
+    wave.pulse(first, amplitude(rng), 1.5, 10.0);
+    if (step < steps) wave.pulse(first + step, amplitude(rng), 1.5, 10.0);
+  }
+  return make_scenario(wave, rng, 3.0, cfg);
+}
+
+// noisy tails near the re-arm level, with every re-arm hold
+Scenario rearm(std::mt19937_64& rng) {
+  Settings cfg;
+  cfg.threshold = 50;
+  cfg.hysteresis = 12;
+  cfg.gate = 16;
+  cfg.pre = 2;
+  cfg.inspect = 20;
+  constexpr int kPulses = 400;
+  constexpr int kSpacing = 220;
+  Waveform wave(size_t(kPulses * kSpacing + 200));
+  wave.baseline(200);
+  std::uniform_real_distribution<double> phase(0.0, 1.0);
+  std::uniform_real_distribution<double> amplitude(300.0, 3000.0);
+  for (int pulse = 0; pulse < kPulses; pulse++) {
+    wave.pulse(100 + pulse * kSpacing + phase(rng), amplitude(rng), 1.2, 25.0);
+  }
+  Scenario scenario = make_scenario(wave, rng, 8.0, cfg);
+  for (size_t n = 0; n < scenario.settings.size(); n++) {
+    scenario.settings[n].rearm_hold = int(n / (kSpacing * 25)) % 4;
+  }
+  return scenario;
+}
+
+// the mixed scenario with the re-arm hold and the shape check changed sample by sample
+Scenario mixed_shape(std::mt19937_64& rng) {
+  Scenario scenario = mixed(rng);
+  std::uniform_int_distribution<int> pick(0, 1 << 20);
+  Settings shape;
+  for (auto& cfg : scenario.settings) {
+    if (pick(rng) % 4000 == 0) {
+      shape.rearm_hold = pick(rng) % 4;
+      shape.shape_ratio = (pick(rng) % 3 == 0) ? 0 : pick(rng) % 512;
+      shape.shape_margin = pick(rng) % 3000;
+    }
+    cfg.rearm_hold = shape.rearm_hold;
+    cfg.shape_ratio = shape.shape_ratio;
+    cfg.shape_margin = shape.shape_margin;
+  }
+  return scenario;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -709,6 +789,12 @@ int main(int argc, char** argv) {
     scenario = enables(rng);
   } else if (test == "mixed") {
     scenario = mixed(rng);
+  } else if (test == "shape_pairs") {
+    scenario = shape_pairs(rng);
+  } else if (test == "rearm") {
+    scenario = rearm(rng);
+  } else if (test == "mixed_shape") {
+    scenario = mixed_shape(rng);
   } else {
     std::printf("FAIL unknown test %s\n", test.c_str());
     return 1;

@@ -20,6 +20,9 @@ module tb_channel
     input logic [      InspectW-1:0] inspect_i,
     input logic [  EnergyShiftW-1:0] energy_shift_i,
     input logic [BaselineShiftW-1:0] baseline_shift_i,
+    input logic [    RearmHoldW-1:0] rearm_hold_i,
+    input logic [   ShapeRatioW-1:0] shape_ratio_i,
+    input logic [  ShapeMarginW-1:0] shape_margin_i,
     input logic                      chan_enable_i,
     input logic [       SampleW-1:0] threshold_i,
     input logic [       SampleW-1:0] baseline_i,
@@ -61,6 +64,9 @@ module tb_channel
     pulse_cfg.inspect = inspect_i;
     pulse_cfg.energy_shift = energy_shift_i;
     pulse_cfg.baseline_shift = baseline_shift_i;
+    pulse_cfg.rearm_hold = rearm_hold_i;
+    pulse_cfg.shape_ratio = shape_ratio_i;
+    pulse_cfg.shape_margin = shape_margin_i;
     chan_cfg.enable = chan_enable_i;
     chan_cfg.threshold = threshold_i;
     chan_cfg.baseline = baseline_i;

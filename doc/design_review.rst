@@ -540,3 +540,54 @@ unit testbench.
      - The local head is the sort's released head, and with none the local side offers the sort's
        watermark.
      - ``merge_unreleased_head``, ordering unit testbench
+   * - DG16
+     - The trigger re-armed after one sample below the re-arm level. About 40 samples after a
+       511 keV pulse its tail sits near the threshold with photoelectron noise of about 10 counts
+       RMS, crosses a hysteresis of 16 within a sample or two and fires the trigger again after the
+       gate, so about 1 % of isolated pulses were flagged with one trigger too many.
+     - minor
+     - ``REARM_HOLD`` re-arms only after H + 1 samples in a row below the level. H = 3 is recommended
+       and leaves every isolated pulse with one trigger.
+     - ``pileup_tail_retrigger``, ``pileup_pairs`` (seeds from 16 on)
+   * - DG17
+     - A pair whose onsets are ``INSPECT`` samples apart was flagged in about half of the cases. A
+       large first pulse triggers in the first or second sample after its onset and a small second
+       pulse up to the third, so the second edge often fell at or after t + I, when the first pulse
+       had already completed.
+     - minor
+     - A pulse completes at t + I + 3, and the latency bound grows by three cycles.
+     - ``targets_pileup_d1`` to ``d8`` (``INSPECT`` separation), ``targets_latency``
+   * - DG18
+     - Within about 24 ns of a large pulse, the first pulse's differentiator falls faster than a
+       second one raises it, so no valley-relative edge appears. A second pulse of 8 times the
+       threshold 16 ns after a 511 keV pulse was flagged in 58 % of pairs at E 2 and ``PILEUP`` 192.
+     - serious
+     - A shape check flags a pulse whose energy sum exceeds its peak times ``SHAPE_RATIO`` plus
+       ``SHAPE_MARGIN``.
+     - ``targets_pileup_d1`` to ``d8``, ``pileup_pairs`` (seeds from 64 on)
+   * - DG19
+     - A second pulse inside the first pulse's CFD window can remove its crossing. The flagged first
+       pulse then made no record and was counted as a trigger without a crossing, so 78, 330 and
+       571 of 1,200 pairs at D of 6, 7 and 8 left no single and no pile-up count of their own.
+     - minor
+     - A flagged pulse without a crossing is counted as a pile-up loss.
+     - ``pileup_no_crossing``, ``targets_pileup_d6`` to ``d8``
+   * - DG20
+     - A pulse of twice the threshold 16 to 48 ns behind a 511 keV pulse cannot be told from the
+       photoelectron noise of the first one. The energy-to-peak ratio of isolated 511 keV pulses
+       spreads from 11.9 to 13.5 (0.5 to 99.5 percentile) and such a second pulse moves it to a
+       median of 13.5. About half of those pairs stay unflagged at the recommended settings, and a
+       lower ratio or margin flags more isolated pulses than the edge rule alone did.
+     - serious
+     - None in the channel. The pile-up target is missed for the smaller pulse at twice the
+       threshold, and the README lists it.
+     - ``targets_pileup_d1`` to ``d8``
+   * - DG21
+     - A second edge in the two samples after the trigger is ignored as the pulse's own rise. A
+       pulse of twice the threshold triggers up to two samples after its onset, so a large pulse 16 ns
+       behind it falls in those samples and goes unflagged (about 5 % of such pairs).
+     - minor
+     - None. Ignoring an edge until the differentiator has turned down instead flagged isolated
+       pulses through the noise on their own rise, and the shape check does not see a second pulse
+       that sets the peak.
+     - ``targets_pileup_d1`` to ``d8`` (16 ns, twice the threshold)

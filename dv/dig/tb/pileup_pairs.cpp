@@ -49,16 +49,20 @@ void Tally::add(Outcome outcome) {
   }
 }
 
-Outcome classify(const std::vector<Seen>& singles, uint64_t window_start, uint64_t first_time, uint64_t second_time,
-                 bool lost) {
+uint64_t first_limit(const Event& event, uint64_t window_start, uint64_t first_time, unsigned gate, unsigned pre) {
+  uint64_t separation = event.second ? event.second - event.first : 0;
+  if (separation + 2 < gate - pre) return window_start + static_cast<uint64_t>(kSpacing) * 256;
+  return first_time + separation * 128;
+}
+
+Outcome classify(const std::vector<Seen>& singles, uint64_t window_start, uint64_t first_limit, bool lost) {
   uint64_t window_end = window_start + static_cast<uint64_t>(kSpacing) * 256;
-  uint64_t middle = first_time + (second_time - first_time) / 2;
   const Seen* first = nullptr;
   bool any = false;
   for (const Seen& seen : singles) {
     if (seen.time < window_start || seen.time >= window_end) continue;
     any = true;
-    if (seen.time < middle && (!first || seen.time < first->time)) first = &seen;
+    if (seen.time < first_limit && (!first || seen.time < first->time)) first = &seen;
   }
   if ((first && first->pileup) || lost) return kDetected;
   return any ? kUnflagged : kSilent;

@@ -46,10 +46,13 @@ struct Tally {
   double share() const { return total ? 100.0 * static_cast<double>(detected) / static_cast<double>(total) : 0.0; }
 };
 
-// The window of an event runs from 8 cycles before its first pulse for kSpacing cycles. first_time
-// and second_time are the single times that the two pulses would get, in LSB. The first pulse's
-// single is the earliest single in the window before the midpoint of the two.
-Outcome classify(const std::vector<Seen>& singles, uint64_t window_start, uint64_t first_time, uint64_t second_time,
-                 bool lost);
+// The window of an event runs from 8 cycles before its first pulse for kSpacing cycles, in LSB of
+// single time. The first pulse's single is the earliest single in the window before first_limit.
+Outcome classify(const std::vector<Seen>& singles, uint64_t window_start, uint64_t first_limit, bool lost);
+
+// A second pulse can make its own single only once its edge falls after the first pulse's gate.
+// Before that, a late crossing of the first pulse is still its single, so the limit is the window's
+// end. After it, the limit is the midpoint of the times that the two pulses would get.
+uint64_t first_limit(const Event& event, uint64_t window_start, uint64_t first_time, unsigned gate, unsigned pre);
 
 }  // namespace pileup

@@ -47,6 +47,7 @@ std::string test_reset_access(const TestArgs& args) {
   expect_read(bench, FC_DIG_HYSTERESIS, FC_DIG_HYSTERESIS_RESET, "HYSTERESIS");
   expect_read(bench, FC_DIG_PILEUP, FC_DIG_PILEUP_RESET, "PILEUP");
   expect_read(bench, FC_DIG_ENERGY, FC_DIG_ENERGY_RESET, "ENERGY");
+  expect_read(bench, FC_DIG_SHAPE, FC_DIG_SHAPE_RESET, "SHAPE");
   expect_read(bench, FC_DIG_HEARTBEAT, FC_DIG_HEARTBEAT_RESET, "HEARTBEAT");
   expect_read(bench, FC_DIG_CASCADE_SKEW, FC_DIG_CASCADE_SKEW_RESET, "CASCADE_SKEW");
   expect_read(bench, FC_DIG_TIME_OFFSET, 0, "TIME_OFFSET");
@@ -84,6 +85,14 @@ std::string test_reset_access(const TestArgs& args) {
   if (!bench.apb.transfer(true, FC_DIG_PULSE, 0, 0x4).error)
     fail("PULSE write leaving INSPECT below GATE was not refused");
   expect_read(bench, FC_DIG_PULSE, FC_DIG_PULSE_RESET, "PULSE after a refused strobed write");
+
+  // shape and re-arm fields
+  bench.apb.write(FC_DIG_SHAPE, 0xFFFFFFFFu);
+  expect_read(bench, FC_DIG_SHAPE, FC_DIG_SHAPE_RATIO_MASK | FC_DIG_SHAPE_MARGIN_MASK, "SHAPE");
+  bench.apb.write(FC_DIG_SHAPE, FC_DIG_SHAPE_RESET);
+  bench.apb.write(FC_DIG_HYSTERESIS, 0xFFFFFFFFu);
+  expect_read(bench, FC_DIG_HYSTERESIS, FC_DIG_HYSTERESIS_MASK | FC_DIG_HYSTERESIS_REARM_HOLD_MASK, "HYSTERESIS");
+  bench.apb.write(FC_DIG_HYSTERESIS, FC_DIG_HYSTERESIS_RESET);
 
   // traffic, then a reset in the middle of it
   std::mt19937_64 rng(args.seed);

@@ -38,9 +38,15 @@ std::string run_pair_sweep(const TestArgs& args, bool reject) {
   std::uniform_real_distribution<double> amplitude(300, 1800);
   dig::Settings settings = pair_settings();
   settings.pileup_reject = reject;
-  // the seed picks the CFD and differentiator delays
+  // the seed picks the CFD and differentiator delays, the re-arm hold and the shape check
   settings.cfd_delay = 1 + args.seed % 8;
   settings.pileup_delay = 1 + (args.seed / 8) % 2;
+  settings.rearm_hold = (args.seed / 16) % 4;
+  if ((args.seed / 64) % 2) {
+    // about the ratio of an isolated pulse of this shape, so that the check goes both ways
+    settings.shape_ratio = 150;
+    settings.shape_margin = 0;
+  }
   const int channels = std::min(kChannels, 8);
   bench.start(settings, channels);
 
@@ -200,6 +206,43 @@ std::string test_channel_errors(const TestArgs& args) {
   return summary;
 }
 
+// A window that ends before any crossing, so that no pulse makes a record. An isolated pulse is a
+// trigger without a crossing, and a pulse flagged by a second edge is a pile-up loss.
+std::string test_pileup_no_crossing(const TestArgs& args) {
+  Bench bench(args.seed);
+  std::mt19937_64 rng(args.seed);
+  std::uniform_real_distribution<double> phase(0, 1);
+  dig::Settings settings;
+  settings.gate = 8;
+  settings.pre = 2;
+  settings.inspect = 16;
+  settings.cfd_delay = 6;
+  settings.rearm_hold = args.seed % 4;
+  const int channels = std::min(kChannels, 8);
+  bench.start(settings, channels);
+
+  const int rounds = 6;
+  uint64_t origin = bench.h.cycle + 40;
+  for (int round = 0; round < rounds; round++) {
+    for (int channel = 0; channel < channels; channel++) {
+      uint64_t at = origin + round * 150 + channel * 5;
+      bench.pulses.add(channel, bench.pulse(at, 800, phase(rng)));
+      if (round % 2) bench.pulses.add(channel, bench.pulse(at + 5 + round / 2, 900, phase(rng)));
+    }
+  }
+  bench.run(rounds * 150 + 100);
+  std::string summary = bench.finish();
+
+  for (int channel = 0; channel < channels; channel++) {
+    const dig::ChannelCounts& counts = bench.model.units[channel].counts;
+    std::string name = "channel " + std::to_string(channel) + " ";
+    if (counts[dig::kSent] != 0) fail(name + "sent a record from a window without a crossing");
+    if (counts[dig::kNoCrossing] != rounds / 2) fail(name + "did not count each isolated pulse without a crossing");
+    if (counts[dig::kPileupLoss] < rounds) fail(name + "did not count each piled-up pulse without a crossing as a loss");
+  }
+  return summary;
+}
+
 // the widest and the narrowest pulse settings, with tracked baselines and a raised input level
 std::string test_channel_extremes(const TestArgs& args) {
   Bench bench(args.seed);
@@ -249,5 +292,6 @@ TestRegistration pileup_pairs_reject("pileup_pairs_reject", test_pileup_pairs_re
 TestRegistration pileup_rows("pileup_rows", test_pileup_rows);
 TestRegistration cfd_zero("cfd_zero", test_cfd_zero);
 TestRegistration channel_errors("channel_errors", test_channel_errors);
+TestRegistration pileup_no_crossing("pileup_no_crossing", test_pileup_no_crossing);
 
 }  // namespace

@@ -17,6 +17,7 @@
 #include "dig_model.h"
 #include "fc_dig_regs.h"
 #include "harness.h"
+#include "pileup_pairs.h"
 #include "sipm.h"
 #include "tests.h"
 
@@ -62,7 +63,10 @@ struct Setup {
   unsigned inspect = 64;
   unsigned threshold = 64;
   unsigned hysteresis = 16;
+  unsigned rearm_hold = 0;
   unsigned pileup_threshold = 64;
+  unsigned shape_ratio = 0;
+  unsigned shape_margin = 0;
   unsigned energy_shift = 4;
   // 0 keeps the fixed baseline
   unsigned baseline_shift = 4;
@@ -112,6 +116,7 @@ class TargetBench {
         next_change_++;
       }
       reference.cycle(time_of(cycle), driven);
+      if (after_model) after_model(cycle);
 
       // heartbeats are owed once enabled and, with the cascade on, once the upstream term is known
       h.checker.check_spacing = reference.settings.enable && (!setup.cascade || upstream_known_);
@@ -152,10 +157,20 @@ class TargetBench {
             model.settings.pre = setup.pre;
             model.settings.inspect = setup.inspect;
           });
-    write(FC_DIG_HYSTERESIS, setup.hysteresis,
-          [this](dig::Model& model) { model.settings.hysteresis = setup.hysteresis; });
+    write(FC_DIG_HYSTERESIS, setup.hysteresis | setup.rearm_hold << FC_DIG_HYSTERESIS_REARM_HOLD_SHIFT,
+          [this](dig::Model& model) {
+            model.settings.hysteresis = setup.hysteresis;
+            model.settings.rearm_hold = setup.rearm_hold;
+          });
     write(FC_DIG_PILEUP, setup.pileup_threshold << FC_DIG_PILEUP_THRESHOLD_SHIFT,
           [this](dig::Model& model) { model.settings.pileup_threshold = setup.pileup_threshold; });
+    if (setup.shape_ratio != 0 || setup.shape_margin != 0) {
+      write(FC_DIG_SHAPE, setup.shape_ratio << FC_DIG_SHAPE_RATIO_SHIFT | setup.shape_margin << FC_DIG_SHAPE_MARGIN_SHIFT,
+            [this](dig::Model& model) {
+              model.settings.shape_ratio = setup.shape_ratio;
+              model.settings.shape_margin = setup.shape_margin;
+            });
+    }
     write(FC_DIG_ENERGY,
           setup.energy_shift << FC_DIG_ENERGY_SHIFT_SHIFT | setup.baseline_shift << FC_DIG_ENERGY_BASELINE_SHIFT_SHIFT,
           [this](dig::Model& model) {
@@ -237,6 +252,9 @@ class TargetBench {
     return static_cast<size_t>(std::lower_bound(accepted_cycles.begin(), accepted_cycles.end(), last) -
                                std::lower_bound(accepted_cycles.begin(), accepted_cycles.end(), first));
   }
+
+  // called after the reference model has taken the samples of a cycle
+  std::function<void(uint64_t)> after_model;
 
   Harness h;
   ApbDriver apb;
@@ -565,111 +583,175 @@ std::string timing_test(const TestArgs& args) {
   return text;
 }
 
-// pairs at the shortest separation that the flagging target covers, between single pulses
+// Isolated pulses flagged by the rule with a one-sample re-arm at E 1 and PILEUP 160, in 8,000
+// pulses of the source spectrum. The target allows no more.
+constexpr double kIsolatedFlaggedBefore = 1.25;
+
+// Pairs over the flagging target's range at the recommended pile-up settings, with isolated pulses
+// of the source spectrum beside them: every separation in samples up to INSPECT, and the smaller
+// pulse at 2, 4 and 8 times the threshold.
 std::string pileup_test(const TestArgs& args, unsigned delay) {
-  constexpr int kRounds = 300;
-  constexpr int kSpacing = 150;
-  const double separation = sipm::kReferenceRiseNs + 8.0;
+  constexpr int kPairs = 1000;
+  constexpr int kIsolated = 2000;
 
   TargetBench bench(args.seed, sipm::Settings());
   Setup setup;
   setup.cfd_delay = delay;
-  PileupLevel rule = pileup_level(args.seed);
-  setup.pileup_threshold = rule.level;
+  setup.pileup_delay = 2;
+  setup.pileup_threshold = 256;
+  setup.rearm_hold = 3;
+  setup.shape_ratio = 206;
+  setup.shape_margin = 1000;
   double crossing_ns = bench.physics.shape().cfd_crossing_ns(static_cast<int>(delay), static_cast<int>(setup.cfd_fraction));
   setup.time_offset = -static_cast<int32_t>(std::lround(64.0 * crossing_ns));
   bench.start(setup);
 
-  std::mt19937_64 rng(args.seed ^ (0x9170ull + delay));
-  std::uniform_real_distribution<double> uniform(0.0, 1.0);
-  double base = bench.now_ns() + 400;
-  double smallest = 1e9;
-  std::vector<std::vector<double>> pair_onsets(kChannels);
-  std::vector<std::vector<double>> single_onsets(kChannels);
-  for (int round = 0; round < kRounds; round++) {
-    for (int channel = 0; channel < kChannels; channel++) {
-      double cycle = round * kSpacing + channel * static_cast<double>(kSpacing) / kChannels + uniform(rng);
-      double onset = base + cycle * kNsPerCycle;
-      double first = photopeak_or_scatter(rng);
-      bench.physics.add_pulse(channel, onset, first);
-      if (round % 2) {
-        single_onsets[channel].push_back(onset);
-        continue;
-      }
-      double second = photopeak_or_scatter(rng);
-      smallest = std::min({smallest, first, second});
-      bench.physics.add_pulse(channel, onset + separation, second);
-      pair_onsets[channel].push_back(onset);
-    }
+  struct Point {
+    int separation;
+    int amplitude;
+    size_t begin;
+    size_t end;
+  };
+  std::vector<Point> points;
+  std::vector<pileup::Event> events;
+  uint64_t next_cycle = bench.h.cycle + 100;
+  auto add = [&](int separation, int amplitude, int count) {
+    uint64_t seed = (args.seed << 20) ^ (delay << 16) ^ (static_cast<uint64_t>(separation) << 4) ^ static_cast<uint64_t>(amplitude);
+    std::vector<pileup::Event> placed = pileup::place(bench.physics, seed, next_cycle, count, kChannels, separation,
+                                                      amplitude, setup.threshold);
+    points.push_back(Point{separation, amplitude, events.size(), events.size() + placed.size()});
+    events.insert(events.end(), placed.begin(), placed.end());
+    next_cycle = placed.back().first + pileup::kSpacing;
+  };
+  add(0, 0, kIsolated);
+  for (int separation : {4, 5, 6, 8, 12, static_cast<int>(setup.inspect)}) {
+    for (int amplitude : {2, 4, 8}) add(separation, amplitude, kPairs);
   }
-  bench.run_until(base + (kRounds + 2) * kSpacing * kNsPerCycle);
+
+  // pile-up losses of the event's channel in the model as its window opens
+  std::vector<uint64_t> losses(events.size());
+  size_t next_window = 0;
+  bench.after_model = [&](uint64_t cycle) {
+    while (next_window < events.size() && events[next_window].first - 8 == cycle + 1) {
+      losses[next_window] = bench.reference.units[events[next_window].channel].counts[dig::kPileupLoss];
+      next_window++;
+    }
+  };
+  bench.run_until(static_cast<double>(next_cycle + pileup::kSpacing) * kNsPerCycle);
+  bench.after_model = nullptr;
   Counts counts = bench.snapshot();
 
-  struct Seen {
-    uint64_t time;
-    bool pileup;
-  };
-  struct Tally {
-    uint64_t flagged = 0;
-    uint64_t clean = 0;
-    uint64_t silent = 0;
-    double share(uint64_t total) const { return 100.0 * static_cast<double>(flagged) / static_cast<double>(total); }
-  };
-  auto classify = [&](const std::vector<std::vector<Seen>>& by_channel, const std::vector<std::vector<double>>& onsets) {
-    Tally tally;
-    for (int channel = 0; channel < kChannels; channel++) {
-      for (double onset : onsets[channel]) {
-        double expected = bench.time_at(onset + crossing_ns) + setup.time_offset;
-        uint64_t low = static_cast<uint64_t>(expected - 64 * 40);
-        uint64_t high = static_cast<uint64_t>(expected + 64 * 300);
-        bool any = false;
-        bool unflagged = false;
-        for (const Seen& seen : by_channel[channel]) {
-          if (seen.time < low || seen.time > high) continue;
-          any = true;
-          unflagged |= !seen.pileup;
-        }
-        if (!any) {
-          tally.silent++;
-        } else if (unflagged) {
-          tally.clean++;
-        } else {
-          tally.flagged++;
-        }
-      }
-    }
-    return tally;
-  };
-
-  std::vector<std::vector<Seen>> link(kChannels);
+  // the link against the model, single by single and counter by counter
+  std::vector<std::vector<pileup::Seen>> link(kChannels);
+  std::vector<std::vector<pileup::Seen>> modelled(kChannels);
+  std::multiset<SingleKey> unmatched;
+  for (const dig::Single& single : bench.reference.local) {
+    modelled[single.channel].push_back(pileup::Seen{single.time, single.pileup});
+    unmatched.insert(SingleKey{single.time, single.local, single.energy, single.pileup});
+  }
+  uint64_t unexpected = 0;
   for (const LinkRecord& record : bench.singles) {
     unsigned channel = beat::local_index(record.data);
     if (channel >= static_cast<unsigned>(kChannels)) fail("single of an unknown crystal");
-    link[channel].push_back(Seen{record.time, beat::pileup(record.data)});
+    link[channel].push_back(pileup::Seen{record.time, beat::pileup(record.data)});
+    auto found = unmatched.find(key_of(record.time, record.data));
+    if (found == unmatched.end()) {
+      unexpected++;
+    } else {
+      unmatched.erase(found);
+    }
   }
-  std::vector<std::vector<Seen>> modelled(kChannels);
-  for (const dig::Single& single : bench.reference.local) {
-    modelled[single.channel].push_back(Seen{single.time, single.pileup});
+  std::string differences;
+  for (int counter : {FC_DIG_CHAN_CNT_TRIGGERS, FC_DIG_CHAN_CNT_FLAGGED, FC_DIG_CHAN_CNT_PILEUP_LOSS,
+                      FC_DIG_CHAN_CNT_NO_CROSSING}) {
+    uint64_t modelled_total = 0;
+    for (const auto& unit : bench.reference.units) modelled_total += unit.counts[counter];
+    if (counts.total(counter) != modelled_total) {
+      differences += format(" counter %d %" PRIu64 " against %" PRIu64 " in the model;", counter, counts.total(counter),
+                            modelled_total);
+    }
   }
 
-  uint64_t pairs = static_cast<uint64_t>(kRounds / 2) * kChannels;
-  uint64_t singles = static_cast<uint64_t>(kRounds - kRounds / 2) * kChannels;
-  Tally seen = classify(link, pair_onsets);
-  Tally model = classify(modelled, pair_onsets);
-  Tally alone = classify(link, single_onsets);
-
-  double share = seen.share(pairs);
-  bool pass = share >= 99.0;
-  std::string text = format(
-      "pile-up D=%u E=%u PILEUP=%u: %" PRIu64 " pairs %.0f ns apart, smallest pulse %.0f keV (%.1f x threshold), "
-      "flagged %.2f%% (%" PRIu64 " unflagged, %" PRIu64 " without a single), model of the specification %.2f%%, "
-      "single pulses flagged %.2f%% (model before the run %.2f%%, %.2f%% at PILEUP 1024), pile-up losses %" PRIu64 " (target 99%%): %s",
-      delay, setup.pileup_delay, setup.pileup_threshold, pairs, separation, smallest,
-      smallest * bench.physics.counts_per_kev() / setup.threshold, share, seen.clean, seen.silent, model.share(pairs),
-      alone.share(singles), 100.0 * rule.single_share, 100.0 * rule.floor_share, counts.total(FC_DIG_CHAN_CNT_PILEUP_LOSS), pass ? "pass" : "miss");
+  bool pass = unexpected == 0 && unmatched.empty() && differences.empty();
+  std::string table;
+  double lowest = 100.0;
+  double isolated = 0;
+  for (const Point& point : points) {
+    pileup::Tally seen;
+    pileup::Tally model;
+    for (size_t e = point.begin; e < point.end; e++) {
+      const pileup::Event& event = events[e];
+      uint64_t after = e + kChannels < events.size() ? losses[e + kChannels]
+                                                      : bench.reference.units[event.channel].counts[dig::kPileupLoss];
+      bool lost = after > losses[e];
+      uint64_t first = static_cast<uint64_t>(bench.time_at(event.onset_ns + crossing_ns) + setup.time_offset);
+      uint64_t window = (bench.time_of(event.first - 8) + static_cast<uint64_t>(static_cast<int64_t>(setup.time_offset))) &
+                        beat::kTimeMask;
+      uint64_t limit = pileup::first_limit(event, window, first, setup.gate, setup.pre);
+      seen.add(pileup::classify(link[event.channel], window, limit, lost));
+      model.add(pileup::classify(modelled[event.channel], window, limit, lost));
+    }
+    if (point.separation == 0) {
+      isolated = seen.share();
+      pass &= isolated <= kIsolatedFlaggedBefore;
+      figure(format("pile-up D=%u E=2: %" PRIu64 " isolated pulses of the source spectrum, flagged %.2f%% (model %.2f%%, "
+                    "at most %.2f%%)",
+                    delay, seen.total, isolated, model.share(), kIsolatedFlaggedBefore));
+      continue;
+    }
+    lowest = std::min(lowest, seen.share());
+    pass &= seen.share() >= 99.0;
+    std::string line = format("%d ns %dx %.2f%%", 4 * point.separation, point.amplitude, seen.share());
+    table += (table.empty() ? "" : ", ") + line;
+    figure(format("pile-up D=%u E=2 PILEUP=%u SHAPE=%u/%u: %" PRIu64 " pairs %d ns apart, smaller pulse %d x threshold, "
+                  "detected %.2f%% (model %.2f%%), %" PRIu64 " unflagged, %" PRIu64 " without a single (target 99%%)",
+                  delay, setup.pileup_threshold, setup.shape_ratio, setup.shape_margin, seen.total, 4 * point.separation,
+                  point.amplitude, seen.share(), model.share(), seen.unflagged, seen.silent));
+  }
+  std::string text = format("pile-up D=%u: lowest %.2f%%, isolated flagged %.2f%%; %s; %zu link singles against %zu "
+                            "modelled, %" PRIu64 " unexpected, %zu missing;%s %s",
+                            delay, lowest, isolated, table.c_str(), bench.singles.size(), bench.reference.local.size(),
+                            unexpected, unmatched.size(), differences.c_str(), pass ? "pass" : "miss");
   figure(text);
   require_counters(counts);
+  if (unexpected || !unmatched.empty() || !differences.empty()) fail("link singles or counters differ from the model");
   if (!pass) fail("pile-up flagging target missed");
+  return text;
+}
+
+// Isolated pulses of the source spectrum at random phase, with the recommended re-arm hold and
+// edge settings and the shape check off, so that only a re-trigger on a tail or an edge from noise
+// could flag one. Every pulse must trigger exactly once.
+std::string tail_retrigger_test(const TestArgs& args) {
+  constexpr int kPulses = 2000;
+  constexpr double kFlaggedAtMost = 0.25;
+
+  TargetBench bench(args.seed, sipm::Settings());
+  Setup setup;
+  setup.pileup_delay = 2;
+  setup.pileup_threshold = 256;
+  setup.rearm_hold = 3;
+  bench.start(setup);
+
+  std::vector<pileup::Event> events =
+      pileup::place(bench.physics, args.seed ^ 0x7a11ull, bench.h.cycle + 100, kPulses, kChannels, 0, 0, setup.threshold);
+  bench.run_until(static_cast<double>(events.back().first + 2 * pileup::kSpacing) * kNsPerCycle);
+  Counts counts = bench.snapshot();
+
+  uint64_t flagged = 0;
+  for (const LinkRecord& record : bench.singles) flagged += beat::pileup(record.data);
+  uint64_t modelled_triggers = 0;
+  for (const auto& unit : bench.reference.units) modelled_triggers += unit.counts[dig::kTriggers];
+  uint64_t triggers = counts.total(FC_DIG_CHAN_CNT_TRIGGERS);
+  double share = 100.0 * static_cast<double>(flagged) / kPulses;
+  bool pass = triggers == kPulses && bench.singles.size() == kPulses && share <= kFlaggedAtMost;
+  std::string text = format("tail re-trigger: %d isolated pulses, %" PRIu64 " triggers (model %" PRIu64 "), %zu singles, "
+                            "%.2f%% flagged (at most %.2f%%), pile-up losses %" PRIu64 ": %s",
+                            kPulses, triggers, modelled_triggers, bench.singles.size(), share, kFlaggedAtMost,
+                            counts.total(FC_DIG_CHAN_CNT_PILEUP_LOSS), pass ? "pass" : "miss");
+  figure(text);
+  require_counters(counts);
+  if (!pass) fail("isolated pulses re-triggered or flagged");
   return text;
 }
 
@@ -695,7 +777,7 @@ std::string latency_test(const TestArgs& args) {
   bench.run_until(base + (kRounds + 2) * kSpacing * kNsPerCycle);
 
   // the identity table leaves T(m - 1) in the upper bits of time less the offset
-  const uint64_t bound = setup.inspect + 33;
+  const uint64_t bound = setup.inspect + 36;
   uint64_t worst = 0;
   uint64_t over_plain = 0;
   int64_t worst_margin = 0;
@@ -712,7 +794,7 @@ std::string latency_test(const TestArgs& args) {
   }
   bool pass = worst_margin <= 0 && !bench.singles.empty();
   std::string text = format(
-      "latency: %zu singles of %zu pulses, largest %" PRIu64 " cycles (%.0f ns) from the crossing sample, bound I + 33 = %" PRIu64
+      "latency: %zu singles of %zu pulses, largest %" PRIu64 " cycles (%.0f ns) from the crossing sample, bound I + 36 = %" PRIu64
       " cycles with I = %u, %" PRIu64 " over it before one cycle per beat sent ahead, worst margin %" PRId64
       " cycles: %s",
       bench.singles.size(), bench.physics.truth().size(), worst, worst * kNsPerCycle, bound, setup.inspect, over_plain, worst_margin,
@@ -772,6 +854,7 @@ const TestRegistration kRateSpread("targets_rate_spread", [](const TestArgs& arg
 const TestRegistration kTiming("targets_timing", timing_test);
 const TestRegistration kLatency("targets_latency", latency_test);
 const TestRegistration kHeartbeat("targets_heartbeat", heartbeat_test);
+const TestRegistration kTailRetrigger("pileup_tail_retrigger", tail_retrigger_test);
 
 struct PileupRegistrations {
   PileupRegistrations() {

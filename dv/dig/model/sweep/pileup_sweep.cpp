@@ -89,10 +89,11 @@ std::vector<pileup::Tally> run(const Options& options, int count, uint64_t seed,
       const pileup::Event& event = events[e];
       const dig::Channel& unit = models[m].units[event.channel];
       uint64_t after = e + kChannels < events.size() ? losses[m][e + kChannels] : unit.counts[dig::kPileupLoss];
+      uint64_t window = 256 * (event.first - 8);
       uint64_t first = static_cast<uint64_t>(64.0 * (event.onset_ns + crossing));
-      uint64_t second = event.second ? first + 256 * (event.second - event.first) : first + 8 * 256;
-      tallies[m].add(pileup::classify(singles[event.channel], 256 * (event.first - 8), first, second,
-                                      after > losses[m][e]));
+      const dig::Settings& used = models[m].settings;
+      uint64_t limit = pileup::first_limit(event, window, first, used.gate, used.pre);
+      tallies[m].add(pileup::classify(singles[event.channel], window, limit, after > losses[m][e]));
     }
   }
   return tallies;

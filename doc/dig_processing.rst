@@ -153,7 +153,8 @@ flagged when its energy sum is too large for its peak. With the energy sum S (se
 
    P = max(s[t], s[t + 1], s[t + 2], s[t + 3], s[t + 4]),
 
-R = ``SHAPE_RATIO`` and M = ``SHAPE_MARGIN``, the pulse is flagged if R is not zero and
+R = ``SHAPE_RATIO`` and M = ``SHAPE_MARGIN``, both unsigned, the pulse is flagged if R is not zero
+and
 
    16 S > R P + 16 M.
 

@@ -159,9 +159,8 @@ and
    16 S > R P + 16 M.
 
 Both sides are computed exactly as signed values (24 bits suffice, with S of 19 bits, P of 13 bits
-and R of 9 bits). R is the largest ratio of the energy sum to the peak, in sixteenths, that an
-isolated pulse of the detector reaches, and M covers the larger spread of that ratio in small
-pulses. The check uses the R and M that apply to the sample at which the pulse completes. A pulse
+and R of 9 bits). R is set near the ratio of the energy sum to the peak of an isolated pulse, in
+sixteenths, and M covers the spread of that ratio, which is larger in small pulses. The check uses the R and M that apply to the sample at which the pulse completes. A pulse
 that completes by rule 4 is already flagged, and the check does not apply to it.
 
 Recommended settings

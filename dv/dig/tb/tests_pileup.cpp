@@ -221,13 +221,20 @@ std::string test_pileup_no_crossing(const TestArgs& args) {
   const int channels = std::min(kChannels, 8);
   bench.start(settings, channels);
 
+  // a one-sample rise leaves the first pulse falling when the second one lands in its gate
   const int rounds = 6;
   uint64_t origin = bench.h.cycle + 40;
   for (int round = 0; round < rounds; round++) {
     for (int channel = 0; channel < channels; channel++) {
       uint64_t at = origin + round * 150 + channel * 5;
-      bench.pulses.add(channel, bench.pulse(at, 800, phase(rng)));
-      if (round % 2) bench.pulses.add(channel, bench.pulse(at + 5 + round / 2, 900, phase(rng)));
+      double shift = phase(rng);
+      Pulse first = bench.pulse(at, 800, shift);
+      first.rise = 1;
+      bench.pulses.add(channel, first);
+      if (round % 2 == 0) continue;
+      Pulse second = bench.pulse(at + 3, 900, shift);
+      second.rise = 1;
+      bench.pulses.add(channel, second);
     }
   }
   bench.run(rounds * 150 + 100);

@@ -591,3 +591,14 @@ unit testbench.
        pulses through the noise on their own rise, and the shape check does not see a second pulse
        that sets the peak.
      - ``targets_pileup_d1`` to ``d8`` (16 ns, twice the threshold)
+   * - DG22
+     - The crossing window starts at t - 3, where a fast pulse has not yet left the baseline. There
+       the noise of s (1.5 counts RMS) makes c change sign at random, and a rise through zero at
+       t - 2 or t - 1 is taken as the crossing. In the model, 62 % of isolated pulses of the source
+       spectrum at D of 2, 5 and 8 get a time more than 6 ns early, and none of the same pulses
+       without noise. A large D then moves such singles more than 40 ns before the pulse, which is
+       where the pairs that seemed to leave no single at D of 6 to 8 had gone.
+     - serious
+     - Open. The crossing search needs a rule that ignores sign changes of c within the baseline
+       noise, for example that c must first fall below a negative level.
+     - none yet, the timing target uses noise-free pulses

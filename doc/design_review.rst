@@ -427,7 +427,8 @@ Detector-module digitizer
 
 The plan of the digitizer was reviewed in the same way before its design began. Rows from DG9 on come
 from the review of the changed plan, which is the specification in :doc:`dig_interface`,
-:doc:`dig_processing` and :doc:`dig_order`. Tests are named as in ``dv/tests/cases/dig/`` or by their
+:doc:`dig_processing` and :doc:`dig_order`, and rows from DG23 on from the review of its pile-up
+rule, its single channel module and the FIFO term of the cascade's late floor. Tests are named as in ``dv/tests/cases/dig/`` or by their
 unit testbench.
 
 .. list-table::
@@ -602,3 +603,40 @@ unit testbench.
      - Open. The crossing search needs a rule that ignores sign changes of c within the baseline
        noise, for example that c must first fall below a negative level.
      - none yet, the timing target uses noise-free pulses
+   * - DG23
+     - A crossing window reaches back into the old time base after a time load. A load is applied
+       by the ``sync_i`` of cycle k and ``ENABLE`` is set in cycle k + 1, which the plan allows. A
+       pulse with its onset at sample k - 2 triggers at k + 1 and crosses at k + 1, so its record
+       carries T(k), a time of the old base. After a load 2^40 LSB forward the single leaves
+       2^40 LSB below the new times, its crossing holds the watermark and the first heartbeat in
+       the old base past the 32-cycle hold, and the link then climbs to the new base in 2^26
+       bridging heartbeats.
+     - serious
+     - A channel counts every time it uses (T(m - 1) of a record and the times in its watermark)
+       back from the time of its current sample, as T(n) - 256 (n - j). A crossing taken before a
+       load then gets a time just below ``TIME_LOAD``, in the new base.
+     - ``load_pulse_in_flight``
+   * - DG24
+     - The late floor forgets the cascade FIFO at a rise of ``ENABLE``. An upstream single x lies
+       ahead of the local watermark and waits in the FIFO while ``ENABLE`` is cleared and set
+       again, which is the case that the FIFO term of L is for. The restarted upstream digitizer
+       sends a heartbeat and a single y below x. Only singles since the rise count, and A does not
+       count for ``CASCADE_SKEW`` after the activation, so L is the first new heartbeat and y is
+       written behind x. The link sends y after x, below x and below the heartbeats sent while it
+       waited. A local single held in the output buffer across the rise by a stalled link meets
+       the same with an upstream digitizer that lags by more than ``CASCADE_SKEW``.
+     - serious
+     - A rise of ``ENABLE`` clears the terms of L only once no single written to the FIFO or
+       released by the merge before the rise is still waiting to be sent. Until then a single
+       below such a one is dropped as late.
+     - ``cascade_reenable_fifo``
+   * - DG25
+     - The shape check flags a clipped pulse. An isolated pulse of the testbench shape at 5,000
+       counts over a baseline of 200 is clipped at 3,895, which lowers P by a fifth and S by a few
+       percent, and 16 S > R P + 16 M holds at the recommended R of 206 and M of 1,000. Every
+       isolated pulse clipped that far is flagged, counted as flagged beside saturated, and
+       dropped in reject mode as piled up.
+     - minor
+     - The shape check does not apply to a saturated pulse, whose peak is clipped. It is still
+       counted as saturated, and the edge rules still flag it.
+     - ``shape_saturated``

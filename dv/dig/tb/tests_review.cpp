@@ -389,6 +389,144 @@ std::string test_merge_unreleased_head(const TestArgs& args) {
   return summary;
 }
 
+// Pulses begin from 6 samples before the sync_i of a forward load to 1 sample after it, and ENABLE
+// is set in the cycle after the sync. A first trigger at that cycle looks back to crossings in the
+// old time base, and no single or heartbeat of the new run may carry such a time.
+std::string test_load_pulse_in_flight(const TestArgs& args) {
+  Bench bench(args.seed);
+  std::mt19937_64 rng(args.seed);
+  std::uniform_real_distribution<double> phase(0, 1);
+  bench.enable_wait = false;
+  dig::Settings settings;
+  settings.pileup_threshold = kQuietPileup;
+  const int channels = local_channels();
+  bench.reset();
+  bench.write_settings(settings);
+  for (int channel = 0; channel < channels; channel++) bench.setup_channel(channel);
+  bench.run(40);
+
+  const uint64_t target = args.seed % 2 ? uint64_t{1} << 40 : uint64_t{1} << 30;
+  bench.write(FC_DIG_TIME_LOAD_LO, static_cast<uint32_t>(target) & FC_DIG_TIME_LOAD_LO_MASK);
+  bench.write(FC_DIG_TIME_LOAD_HI, static_cast<uint32_t>(target >> 32) & FC_DIG_TIME_LOAD_HI_MASK);
+  bench.write(FC_DIG_TIME_ARM, FC_DIG_TIME_ARM_ARM);
+
+  const uint64_t sync = bench.h.cycle + 12;
+  for (int channel = 0; channel < channels; channel++)
+    bench.pulses.add(channel, bench.pulse(sync - 6 + channel, 1000, phase(rng)));
+  bench.run(sync - 1 - bench.h.cycle);
+  enable_after_sync(bench, 1);
+  bench.run(400);
+
+  // the earliest crossing at sync - 2 gives T(sync - 3), counted back from the loaded time, less
+  // the largest table correction
+  for (const LinkRecord& single : bench.link_singles) {
+    if (dig::time_diff(single.time, target) < -4 * dig::kCycleLsb - 512)
+      fail("single of crystal " + std::to_string(beat::local_index(single.data)) + " at cycle " +
+           std::to_string(single.cycle) + " carries a time " +
+           std::to_string(-dig::time_diff(single.time, target)) + " LSB below the loaded time");
+  }
+  for (const LinkRecord& heartbeat : bench.link_heartbeats) {
+    if (dig::time_diff(heartbeat.time, target) < -(int64_t{1} << 14))
+      fail("heartbeat at cycle " + std::to_string(heartbeat.cycle) + " carries a time " +
+           std::to_string(-dig::time_diff(heartbeat.time, target)) +
+           " LSB below the loaded time");
+  }
+  return bench.finish();
+}
+
+// An upstream single x lies 1,500 cycles ahead of module time, so it waits in the cascade FIFO
+// while ENABLE is cleared and set again. The upstream digitizer meanwhile restarts 1,000 cycles
+// lower and sends y below x. The FIFO still holds x, so y must be dropped as late, or the link
+// sends it after x.
+std::string test_cascade_reenable_fifo(const TestArgs& args) {
+  Bench bench(args.seed);
+  dig::Settings settings;
+  settings.pileup_threshold = kQuietPileup;
+  const int channels = local_channels();
+  bench.start(settings, channels, Bench::kStartTime, true);
+  CascadeDriver& cascade = bench.h.cascade;
+  const int64_t cycle = dig::kCycleLsb;
+  const unsigned x_crystal = 700;
+  const unsigned y_crystal = 701;
+
+  int64_t now = static_cast<int64_t>(bench.now_time());
+  const int64_t x = now + 1500 * cycle + static_cast<int64_t>(args.seed % 64) * 4;
+  cascade.offset = 1600 * cycle;
+  cascade.latency = 0;
+  cascade.add(CascadeSingle{x, x_crystal, 400, false});
+  cascade.start(now);
+  bench.run(100);
+  if (cascade.sent_singles != 1) fail("upstream single x was not sent before the disable");
+
+  bench.set_enable(false, true);
+  cascade.offset = 500 * cycle;
+  cascade.start(static_cast<int64_t>(bench.now_time()) + cascade.offset);
+  bench.run(20);
+  bench.set_enable(true, true);
+  const int64_t y = static_cast<int64_t>(bench.now_time()) + 520 * cycle;
+  cascade.add(CascadeSingle{y, y_crystal, 500, false});
+  bench.run(2500);
+  if (cascade.sent_singles != 2) fail("upstream single y was not sent after the enable");
+
+  auto sent = [&](unsigned crystal) {
+    return std::any_of(bench.link_singles.begin(), bench.link_singles.end(),
+                       [&](const LinkRecord& r) { return beat::local_index(r.data) == crystal; });
+  };
+  expect(sent(x_crystal), "upstream single x never left on the link");
+  expect(!sent(y_crystal), "upstream single y below x was sent instead of dropped as late");
+  std::string summary = bench.finish();
+  if (bench.counts.global[dig::kDropLate] != 1)
+    fail(std::to_string(bench.counts.global[dig::kDropLate]) +
+         " upstream singles counted late instead of 1, " + summary);
+  return summary;
+}
+
+dig::Settings recommended_pileup() {
+  dig::Settings settings;
+  settings.pileup_delay = 2;
+  settings.rearm_hold = 3;
+  settings.pileup_threshold = 256;
+  settings.shape_ratio = 206;
+  settings.shape_margin = 1000;
+  return settings;
+}
+
+// Isolated pulses of 1.3 to 2 times full scale at the recommended pile-up settings. Clipping
+// lowers the peak far more than the gate sum, but none of them is piled up.
+std::string test_shape_saturated(const TestArgs& args) {
+  Bench bench(args.seed);
+  std::mt19937_64 rng(args.seed);
+  std::uniform_real_distribution<double> phase(0, 1);
+  const int channels = local_channels();
+  bench.start(recommended_pileup(), channels);
+
+  const int rounds = 4;
+  uint64_t origin = bench.h.cycle + 40;
+  for (int round = 0; round < rounds; round++) {
+    for (int channel = 0; channel < channels; channel++) {
+      double amplitude = 5000 + 1000 * ((round + channel) % 4);
+      bench.pulses.add(channel, bench.pulse(origin + round * 250 + channel * 7, amplitude, phase(rng)));
+    }
+  }
+  bench.run(rounds * 250 + 100);
+  std::string summary = bench.finish();
+
+  for (int channel = 0; channel < channels; channel++) {
+    std::string name = channel_text(channel);
+    const dig::ChannelCounts& counts = bench.counts.channel[channel];
+    expect(counts[dig::kSaturated] == rounds, name + "did not count every clipped pulse saturated");
+    expect(counts[dig::kFlagged] == 0,
+           name + "flagged " + std::to_string(counts[dig::kFlagged]) + " of " +
+               std::to_string(rounds) + " isolated clipped pulses as piled up");
+  }
+  for (const LinkRecord& single : bench.link_singles)
+    expect(!beat::pileup(single.data), "single of crystal " +
+                                           std::to_string(beat::local_index(single.data)) +
+                                           " at cycle " + std::to_string(single.cycle) +
+                                           " has the pile-up flag");
+  return summary;
+}
+
 TestRegistration pileup_isolated("pileup_isolated", test_pileup_isolated);
 TestRegistration pileup_isolated_reject("pileup_isolated_reject", test_pileup_isolated_reject);
 TestRegistration pileup_tail_pair("pileup_tail_pair", test_pileup_tail_pair);
@@ -399,5 +537,8 @@ TestRegistration stall_across_disable("stall_across_disable", test_stall_across_
 TestRegistration bridge_after_jump("bridge_after_jump", test_bridge_after_jump);
 TestRegistration cascade_offset_skew("cascade_offset_skew", test_cascade_offset_skew);
 TestRegistration merge_unreleased_head("merge_unreleased_head", test_merge_unreleased_head);
+TestRegistration load_pulse_in_flight("load_pulse_in_flight", test_load_pulse_in_flight);
+TestRegistration cascade_reenable_fifo("cascade_reenable_fifo", test_cascade_reenable_fifo);
+TestRegistration shape_saturated("shape_saturated", test_shape_saturated);
 
 }  // namespace

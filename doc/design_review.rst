@@ -640,3 +640,20 @@ unit testbench.
      - The shape check does not apply to a saturated pulse, whose peak is clipped. It is still
        counted as saturated, and the edge rules still flag it.
      - ``shape_saturated``
+   * - DG26
+     - A small second pulse after the gate is lost without a count. At the recommended settings a
+       pulse of 2 or 3 times the threshold comes 30 to 41 samples after a 2,000-count pulse. It
+       lands after the gate (g = t + 29), while the first pulse's tail keeps the trigger disarmed
+       (above 48 counts until about 40 samples after its onset, then ``REARM_HOLD``). Its
+       differentiator rises by less than its own amplitude, below the ``PILEUP`` of 256, so
+       neither rule 2 nor rule 4 starts it, and the shape check sums only the gate. The first
+       pulse completes unflagged and the second counts neither a trigger nor a pile-up loss, in
+       every such pair. The target test uses separations of 4 to 12 samples and ``INSPECT`` only,
+       so it does not see this range.
+     - serious
+     - After the gate of a pulse in progress, while the trigger is disarmed, a rise of s by
+       ``THRESHOLD`` or more above its lowest value since the gate counts as a second edge under
+       rule 4. A tail that only decays does not rise above its own minimum, and the rate at which
+       its photoelectron noise does so must be measured with the pile-up sweep before the rule is
+       taken.
+     - ``pileup_tail_small``

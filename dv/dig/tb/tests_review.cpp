@@ -527,6 +527,47 @@ std::string test_shape_saturated(const TestArgs& args) {
   return summary;
 }
 
+// A pulse of 2 or 3 times the threshold 30 to 41 samples after a 2,000-count pulse, at the
+// recommended pile-up settings. It lands after the gate, on a tail that keeps the trigger disarmed,
+// and its own differentiator stays below PILEUP. Either pulse of the pair may be lost, but not
+// without a count, and the first one's single must not leave unflagged.
+std::string test_pileup_tail_small(const TestArgs& args) {
+  Bench bench(args.seed);
+  std::mt19937_64 rng(args.seed);
+  std::uniform_real_distribution<double> phase(0, 1);
+  const int channels = local_channels();
+  bench.start(recommended_pileup(), channels);
+
+  const int rounds = 6;
+  uint64_t origin = bench.h.cycle + 40;
+  for (int round = 0; round < rounds; round++) {
+    for (int channel = 0; channel < channels; channel++) {
+      uint64_t at = origin + round * 300 + channel * 5;
+      uint64_t separation = 30 + (round * channels + channel + args.seed) % 12;
+      double amplitude = 64.0 * (2 + (round + channel) % 2);
+      bench.pulses.add(channel, bench.pulse(at, 2000, phase(rng)));
+      bench.pulses.add(channel, bench.pulse(at + separation, amplitude, phase(rng)));
+    }
+  }
+  bench.run(rounds * 300 + 100);
+  std::string summary = bench.finish();
+
+  for (int channel = 0; channel < channels; channel++) {
+    std::string name = channel_text(channel);
+    const dig::ChannelCounts& counts = bench.counts.channel[channel];
+    uint64_t accounted = counts[dig::kTriggers] + counts[dig::kPileupLoss];
+    expect(accounted == 2 * rounds, name + "accounted for " + std::to_string(accounted) + " of " +
+                                        std::to_string(2 * rounds) +
+                                        " pulses as triggers or pile-up losses");
+  }
+  for (const LinkRecord& single : bench.link_singles)
+    expect(beat::pileup(single.data), "single of crystal " +
+                                          std::to_string(beat::local_index(single.data)) +
+                                          " at cycle " + std::to_string(single.cycle) +
+                                          " left unflagged with a second pulse on its tail");
+  return summary;
+}
+
 TestRegistration pileup_isolated("pileup_isolated", test_pileup_isolated);
 TestRegistration pileup_isolated_reject("pileup_isolated_reject", test_pileup_isolated_reject);
 TestRegistration pileup_tail_pair("pileup_tail_pair", test_pileup_tail_pair);
@@ -540,5 +581,6 @@ TestRegistration merge_unreleased_head("merge_unreleased_head", test_merge_unrel
 TestRegistration load_pulse_in_flight("load_pulse_in_flight", test_load_pulse_in_flight);
 TestRegistration cascade_reenable_fifo("cascade_reenable_fifo", test_cascade_reenable_fifo);
 TestRegistration shape_saturated("shape_saturated", test_shape_saturated);
+TestRegistration pileup_tail_small("pileup_tail_small", test_pileup_tail_small);
 
 }  // namespace

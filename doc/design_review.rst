@@ -658,3 +658,18 @@ unit testbench.
        its photoelectron noise does so must be measured with the pile-up sweep before the rule is
        taken.
      - ``pileup_tail_small``
+   * - DG27
+     - A pulse started by rule 4 can take the crossing of the pulse it ends. Its window starts at
+       n - 3, and with a short gate the first pulse's crossing m1 can lie at n - 3 or later. With
+       ``GATE`` 8, ``PRE`` 2, D 2 and F 8, a 1,000-count pulse triggers at t and crosses at t + 3,
+       its gate ends at t + 5, and a 1,200-count pulse 5 to 7 samples behind it gives an edge at
+       t + 6. The second window runs from t + 3 and finds the same crossing first, so both singles
+       carry one time and a coincidence partner sees a triple. Because m1 is the first crossing of
+       a window that covers n - 3 to m1 - 1, a later pulse of a channel never gets an earlier
+       crossing, and the two records that the plan says can leave out of time order are in fact
+       this duplicate.
+     - minor
+     - The window of a pulse started by rule 4 begins at the later of n - 3 and m1 + 1. The
+       records of a channel are then in strict time order, and the sentence on records out of
+       order is dropped.
+     - ``pileup_shared_crossing``

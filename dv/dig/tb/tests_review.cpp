@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <map>
 #include <random>
 
 #include "bench.h"
@@ -527,6 +528,28 @@ std::string test_shape_saturated(const TestArgs& args) {
   return summary;
 }
 
+struct PairPlan {
+  double first;
+  double second;
+  uint64_t separation;
+};
+
+// one pair on every channel in each round, rounds spacing cycles apart, then runs past the last
+void run_pairs(Bench& bench, std::mt19937_64& rng, int rounds, uint64_t spacing, uint64_t stride,
+               const std::function<PairPlan(int round, int channel)>& plan) {
+  std::uniform_real_distribution<double> phase(0, 1);
+  uint64_t origin = bench.h.cycle + 40;
+  for (int round = 0; round < rounds; round++) {
+    for (int channel = 0; channel < local_channels(); channel++) {
+      PairPlan pair = plan(round, channel);
+      uint64_t at = origin + round * spacing + channel * stride;
+      bench.pulses.add(channel, bench.pulse(at, pair.first, phase(rng)));
+      bench.pulses.add(channel, bench.pulse(at + pair.separation, pair.second, phase(rng)));
+    }
+  }
+  bench.run(rounds * spacing + 100);
+}
+
 // A pulse of 2 or 3 times the threshold 30 to 41 samples after a 2,000-count pulse, at the
 // recommended pile-up settings. It lands after the gate, on a tail that keeps the trigger disarmed,
 // and its own differentiator stays below PILEUP. Either pulse of the pair may be lost, but not
@@ -534,22 +557,14 @@ std::string test_shape_saturated(const TestArgs& args) {
 std::string test_pileup_tail_small(const TestArgs& args) {
   Bench bench(args.seed);
   std::mt19937_64 rng(args.seed);
-  std::uniform_real_distribution<double> phase(0, 1);
   const int channels = local_channels();
   bench.start(recommended_pileup(), channels);
 
   const int rounds = 6;
-  uint64_t origin = bench.h.cycle + 40;
-  for (int round = 0; round < rounds; round++) {
-    for (int channel = 0; channel < channels; channel++) {
-      uint64_t at = origin + round * 300 + channel * 5;
-      uint64_t separation = 30 + (round * channels + channel + args.seed) % 12;
-      double amplitude = 64.0 * (2 + (round + channel) % 2);
-      bench.pulses.add(channel, bench.pulse(at, 2000, phase(rng)));
-      bench.pulses.add(channel, bench.pulse(at + separation, amplitude, phase(rng)));
-    }
-  }
-  bench.run(rounds * 300 + 100);
+  run_pairs(bench, rng, rounds, 300, 5, [&](int round, int channel) {
+    uint64_t separation = 30 + (round * channels + channel + args.seed) % 12;
+    return PairPlan{2000, 64.0 * (2 + (round + channel) % 2), separation};
+  });
   std::string summary = bench.finish();
 
   for (int channel = 0; channel < channels; channel++) {
@@ -568,6 +583,43 @@ std::string test_pileup_tail_small(const TestArgs& args) {
   return summary;
 }
 
+// A second pulse 5 to 7 samples after the first, with a gate of 8 samples from 2 before the
+// trigger. Its edge falls just after the first pulse's gate, and its window, which starts 3 samples
+// before its edge, still holds the first pulse's crossing. No two singles of a channel may carry
+// the same crossing.
+std::string test_pileup_shared_crossing(const TestArgs& args) {
+  Bench bench(args.seed);
+  std::mt19937_64 rng(args.seed);
+  dig::Settings settings;
+  settings.gate = 8;
+  settings.pre = 2;
+  settings.inspect = 32;
+  settings.pileup_threshold = kSecondPileup;
+  settings.pileup_delay = args.seed % 2 ? 1 : 2;
+  const int channels = local_channels();
+  bench.start(settings, channels);
+
+  const int rounds = 6;
+  run_pairs(bench, rng, rounds, 200, 5, [&](int round, int channel) {
+    return PairPlan{1000, 1200, 5 + static_cast<uint64_t>(round * channels + channel) % 3};
+  });
+  std::string summary = bench.finish();
+
+  uint64_t triggers = 0;
+  for (int channel = 0; channel < channels; channel++)
+    triggers += bench.counts.channel[channel][dig::kTriggers];
+  if (triggers <= static_cast<uint64_t>(rounds * channels))
+    fail("stimulus did not reach a second record after the gate");
+  std::map<std::pair<unsigned, uint64_t>, int> seen;
+  for (const LinkRecord& single : bench.link_singles) {
+    unsigned crystal = beat::local_index(single.data);
+    if (++seen[{crystal, single.time}] > 1)
+      fail("two singles of crystal " + std::to_string(crystal) + " carry time " +
+           std::to_string(single.time) + ", the second at cycle " + std::to_string(single.cycle));
+  }
+  return summary;
+}
+
 TestRegistration pileup_isolated("pileup_isolated", test_pileup_isolated);
 TestRegistration pileup_isolated_reject("pileup_isolated_reject", test_pileup_isolated_reject);
 TestRegistration pileup_tail_pair("pileup_tail_pair", test_pileup_tail_pair);
@@ -582,5 +634,6 @@ TestRegistration load_pulse_in_flight("load_pulse_in_flight", test_load_pulse_in
 TestRegistration cascade_reenable_fifo("cascade_reenable_fifo", test_cascade_reenable_fifo);
 TestRegistration shape_saturated("shape_saturated", test_shape_saturated);
 TestRegistration pileup_tail_small("pileup_tail_small", test_pileup_tail_small);
+TestRegistration pileup_shared_crossing("pileup_shared_crossing", test_pileup_shared_crossing);
 
 }  // namespace

@@ -608,10 +608,9 @@ unit testbench.
        by the ``sync_i`` of cycle k and ``ENABLE`` is set in cycle k + 1, which the plan allows. A
        1,000-count pulse that rises over 3 samples from sample k - 3 triggers at k + 1, and at the
        reset D of 2 and F of 8 its first crossing is at k + 1, so its record carries T(k), a time of
-       the old base. After a load 2^40 LSB forward the single leaves
-       2^40 LSB below the new times, its crossing holds the watermark and the first heartbeat in
-       the old base past the 32-cycle hold, and the link then climbs to the new base in 2^26
-       bridging heartbeats.
+       the old base. After a load 2^40 LSB forward the single leaves 2^40 LSB below the new times,
+       its crossing holds the watermark and the first heartbeat in the old base past the 32-cycle
+       hold, and the link then climbs to the new base in 2^26 bridging heartbeats.
      - serious
      - A channel counts every time it uses (T(m - 1) of a record and the times in its watermark)
        back from the time of its current sample, as T(n) - 256 (n - j). A crossing taken before a

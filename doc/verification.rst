@@ -204,7 +204,7 @@ bit. A checker on every link beat enforces the Fuchu-CDU link contract: format, 
    * - ``model.list``
      - the counterexamples of the ordering model (sort overflow, late floor, heartbeat floor)
    * - ``review.list``
-     - the design review cases DG9 to DG15
+     - the design review cases DG9 to DG15 and DG23 to DG27
    * - ``random.list``
      - random settings, fine-time tables, cascade traffic, back-pressure, stalls and resets
    * - ``targets.list``

@@ -25,12 +25,15 @@ proofs=(
   "hist_lines_pending4 hist_lines.sby pending4 full"
   "reorder_entries2 reorder.sby entries2 full"
   "reorder_entries3 reorder.sby entries3 full"
+  "dig_sort_depth2 dig_sort.sby depth2 full"
+  "dig_sort_depth3 dig_sort.sby depth3 full"
   "merge_links2_cover merge.sby links2_cover cover"
   "merge_join_links2_cover merge_join.sby links2_cover cover"
   "merge_floor_cover merge_floor.sby cover cover"
   "hist_pending_depth2_cover hist_pending.sby depth2_cover cover"
   "hist_lines_pending2_cover hist_lines.sby pending2_cover cover"
   "reorder_entries2_cover reorder.sby entries2_cover cover"
+  "dig_sort_depth2_cover dig_sort.sby depth2_cover cover"
 )
 
 run_proof() {

@@ -1,7 +1,9 @@
 module fc_dig_sort
   import fc_pkg::*;
   import fc_dig_pkg::*;
-(
+#(
+    parameter int unsigned Depth = SortDepth
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -28,22 +30,22 @@ module fc_dig_sort
     return time_before(a_time, b_time) || (a_time == b_time && a_index < b_index);
   endfunction
 
-  dig_single_t [SortDepth-1:0] entry_q;
-  dig_single_t [SortDepth-1:0] entry_d;
-  logic        [SortDepth-1:0] valid_q;
-  logic        [SortDepth-1:0] valid_d;
-  logic        [  SortDepth:0] in_first;
-  logic                        full;
-  logic                        pop;
-  logic                        overflow;
-  logic                        insert;
-  logic                        ahead_of_release;
-  logic                        release_q;
-  logic                        release_d;
-  wmark_t                      wmark_q;
-  wmark_t                      wmark_d;
+  dig_single_t [Depth-1:0] entry_q;
+  dig_single_t [Depth-1:0] entry_d;
+  logic        [Depth-1:0] valid_q;
+  logic        [Depth-1:0] valid_d;
+  logic        [  Depth:0] in_first;
+  logic                    full;
+  logic                    pop;
+  logic                    overflow;
+  logic                    insert;
+  logic                    ahead_of_release;
+  logic                    release_q;
+  logic                    release_d;
+  wmark_t                  wmark_q;
+  wmark_t                  wmark_d;
 
-  assign full = valid_q[SortDepth-1];
+  assign full = valid_q[Depth-1];
   assign pop = out_valid_o && out_ready_i;
 
   // A full buffer whose head is not released can only be waiting for the single at its input or
@@ -57,17 +59,17 @@ module fc_dig_sort
   assign insert = in_valid_i && in_ready_o;
 
   // one compare per entry, a thermometer of the entries the new single goes before
-  for (genvar index = 0; index < SortDepth; index++) begin : g_compare
+  for (genvar index = 0; index < Depth; index++) begin : g_compare
     assign in_first[index] = !valid_q[index] || key_before(
         in_i.single_time, in_i.local_index, entry_q[index].single_time, entry_q[index].local_index
     );
   end
-  assign in_first[SortDepth] = 1'b1;
+  assign in_first[Depth] = 1'b1;
 
   always_comb begin
     entry_d = entry_q;
     valid_d = valid_q;
-    for (int unsigned index = 0; index < SortDepth; index++) begin
+    for (int unsigned index = 0; index < Depth; index++) begin
       if (pop && insert) begin
         if (!in_first[index+1]) begin
           entry_d[index] = entry_q[index+1];
@@ -77,7 +79,7 @@ module fc_dig_sort
           valid_d[index] = 1'b1;
         end
       end else if (pop) begin
-        if (index == SortDepth - 1) begin
+        if (index == Depth - 1) begin
           valid_d[index] = 1'b0;
         end else begin
           entry_d[index] = entry_q[index+1];
@@ -131,7 +133,51 @@ module fc_dig_sort
   assign drop_o = insert && overflow;
 
   // checks
-  for (genvar index = 0; index + 1 < SortDepth; index++) begin : g_order
+`ifndef SYNTHESIS
+  // Highest watermark since the last hold, and a head released before the hold ended. A time step
+  // can bring singles below both, so neither counts across a hold.
+  wmark_t              floor_q;
+  logic                stale_q;
+  logic                last_valid_q;
+  time_t               last_time_q;
+  logic   [LocalW-1:0] last_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      floor_q <= '0;
+      stale_q <= 1'b0;
+      last_valid_q <= 1'b0;
+      last_time_q <= '0;
+      last_index_q <= '0;
+    end else begin
+      if (hold_i) begin
+        floor_q <= '0;
+      end else if (in_wmark_i.valid && (!floor_q.valid || time_before(
+              floor_q.value, in_wmark_i.value
+          ))) begin
+        floor_q <= in_wmark_i;
+      end
+      stale_q <= (stale_q || hold_i) && out_valid_o && !out_ready_i;
+      if (hold_i || (pop && stale_q)) begin
+        last_valid_q <= 1'b0;
+      end else if (pop) begin
+        last_valid_q <= 1'b1;
+        last_time_q  <= out_o.single_time;
+        last_index_q <= out_o.local_index;
+      end
+    end
+  end
+`endif
+
+  `FC_ASSERT(sort_release_below_upstream, out_valid_o && !stale_q && floor_q.valid |-> time_before(
+                                          out_o.single_time, floor_q.value))
+  `FC_ASSERT(sort_in_above_floor, in_valid_i && floor_q.valid |-> !time_before(in_i.single_time,
+                                                                               floor_q.value))
+  `FC_ASSERT(sort_out_order, pop && last_valid_q |-> !key_before(
+                             out_o.single_time, out_o.local_index, last_time_q, last_index_q))
+  `FC_ASSERT(sort_wmark_below_floor, out_wmark_o.valid && floor_q.valid |-> !time_before(
+                                     floor_q.value, out_wmark_o.value))
+  for (genvar index = 0; index + 1 < Depth; index++) begin : g_order
     `FC_ASSERT(sort_in_order,
                valid_q[index+1] |-> valid_q[index] && !key_before(
                    entry_q[index+1].single_time,

@@ -27,6 +27,7 @@ proofs=(
   "reorder_entries3 reorder.sby entries3 full"
   "dig_sort_depth2 dig_sort.sby depth2 full"
   "dig_sort_depth3 dig_sort.sby depth3 full"
+  "dig_link_depth2 dig_link.sby depth2 full"
   "merge_links2_cover merge.sby links2_cover cover"
   "merge_join_links2_cover merge_join.sby links2_cover cover"
   "merge_floor_cover merge_floor.sby cover cover"
@@ -34,6 +35,7 @@ proofs=(
   "hist_lines_pending2_cover hist_lines.sby pending2_cover cover"
   "reorder_entries2_cover reorder.sby entries2_cover cover"
   "dig_sort_depth2_cover dig_sort.sby depth2_cover cover"
+  "dig_link_depth2_cover dig_link.sby depth2_cover cover"
 )
 
 run_proof() {

@@ -1,7 +1,9 @@
 module fc_dig_link
   import fc_pkg::*;
   import fc_dig_pkg::*;
-(
+#(
+    parameter int unsigned Depth = OutputDepth
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -30,14 +32,14 @@ module fc_dig_link
   localparam time_t MaxStep = time_t'((1 << 14) - 1);
 
   // output buffer
-  logic                                    buffer_valid;
-  logic                                    buffer_pop;
-  dig_single_t                             buffer_head;
-  logic        [$clog2(OutputDepth+1)-1:0] buffer_count;
+  logic                              buffer_valid;
+  logic                              buffer_pop;
+  dig_single_t                       buffer_head;
+  logic        [$clog2(Depth+1)-1:0] buffer_count;
 
   fc_fifo #(
       .T    (dig_single_t),
-      .Depth(OutputDepth)
+      .Depth(Depth)
   ) u_buffer (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -213,6 +215,8 @@ module fc_dig_link
   `FC_ASSERT(link_heartbeat_first, send_single |-> last_valid_q)
   `FC_ASSERT(link_in_order, link_tvalid_o && sent_valid_q |-> !beat_step[TimeW-1])
   `FC_ASSERT(link_legal_step, link_tvalid_o && sent_valid_q |-> beat_step <= MaxStep)
+  `FC_ASSERT(link_above_heartbeat, link_tvalid_o && presented_q.valid |-> !time_before(
+                                   beat_time, presented_q.value))
   `FC_ASSERT(link_buffer_above_heartbeat, buffer_valid && presented_q.valid |-> !time_before(
                                           buffer_head.single_time, presented_q.value))
   `FC_ASSERT(link_interval,

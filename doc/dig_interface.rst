@@ -242,8 +242,11 @@ later of P and A. While both are invalid, U is unknown and the merge waits. A de
 upstream digitizer therefore holds the link for at most S of module time after the input becomes
 active, and afterward the digitizer runs with U trailing module time by S.
 
-The late floor L is the latest of A, the time of the last single the merge has released and the time
-of the last heartbeat the link has presented. A single below L could no longer be sent in order.
+The late floor L is the latest of A, the time of the last single the merge has released, the time
+of the last heartbeat the link has presented and the time of the last single written to the FIFO. A
+single below L could no longer be sent in order. The last term matters after the input is disabled
+and enabled again with singles still in the FIFO, because P then starts again from the first new
+heartbeat, which may be below them.
 Only singles and heartbeats since ``ENABLE`` last rose count, because the link starts a new
 reference at that rise and times may then have moved either way.
 While the upstream digitizer keeps up, L stays below its singles. L can only be predicted exactly

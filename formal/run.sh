@@ -28,6 +28,8 @@ proofs=(
   "dig_sort_depth2 dig_sort.sby depth2 full"
   "dig_sort_depth3 dig_sort.sby depth3 full"
   "dig_link_depth2 dig_link.sby depth2 full"
+  "dig_cascade_fifo2 dig_cascade.sby fifo2 full"
+  "dig_cascade_fifo2_ties dig_cascade.sby fifo2_ties full"
   "merge_links2_cover merge.sby links2_cover cover"
   "merge_join_links2_cover merge_join.sby links2_cover cover"
   "merge_floor_cover merge_floor.sby cover cover"
@@ -36,6 +38,7 @@ proofs=(
   "reorder_entries2_cover reorder.sby entries2_cover cover"
   "dig_sort_depth2_cover dig_sort.sby depth2_cover cover"
   "dig_link_depth2_cover dig_link.sby depth2_cover cover"
+  "dig_cascade_fifo2_cover dig_cascade.sby fifo2_cover cover"
 )
 
 run_proof() {

@@ -1,7 +1,9 @@
 module fc_dig_cascade
   import fc_pkg::*;
   import fc_dig_pkg::*;
-(
+#(
+    parameter int unsigned FifoDepth = CascadeFifoDepth
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -36,7 +38,7 @@ module fc_dig_cascade
 
   `include "fc_assert.svh"
 
-  localparam int unsigned FifoCountW = $clog2(CascadeFifoDepth + 1);
+  localparam int unsigned FifoCountW = $clog2(FifoDepth + 1);
 
   function automatic wmark_t wmark_later(input wmark_t a, input wmark_t b);
     if (!a.valid) begin
@@ -72,9 +74,12 @@ module fc_dig_cascade
   wmark_t                        late_q;
   wmark_t                        late_d;
   wmark_t                        released_q;
+  wmark_t                        pushed_q;
   logic         [  LowTimeW-1:0] low_diff;
   logic                          wrapped;
   time_t                         extended;
+  logic                          below_floor;
+  logic                          below_pushed;
   logic                          push;
   logic                          fifo_ready;
   logic                          fifo_valid;
@@ -90,8 +95,7 @@ module fc_dig_cascade
 
   // input beat register
   // the beat being checked may still take a FIFO entry, so it counts against the room
-  assign casc_tready_o = rst_ni &&
-      (!active || 32'(fifo_count) + 32'(beat_valid_q) < CascadeFifoDepth);
+  assign casc_tready_o = rst_ni && (!active || 32'(fifo_count) + 32'(beat_valid_q) < FifoDepth);
   assign accept = casc_tvalid_i && casc_tready_o && active;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -119,6 +123,11 @@ module fc_dig_cascade
     upstream_q.value[TimeW-1:LowTimeW] + (TimeW - LowTimeW)'(wrapped), beat_single.time_low
   };
 
+  // A single below one already written to the FIFO is late as well, because P starts again from a
+  // lower heartbeat when the input is re-enabled with singles still queued.
+  assign below_floor = late_q.valid && time_before(extended, late_q.value);
+  assign below_pushed = pushed_q.valid && time_before(extended, pushed_q.value);
+
   // arrival rules, the first that applies decides
   always_comb begin
     count_d = '0;
@@ -143,7 +152,7 @@ module fc_dig_cascade
             count_d.drop_backward = 1'b1;
           end else begin
             upstream_d.value = extended;
-            if (late_q.valid && time_before(extended, late_q.value)) begin
+            if (below_floor || below_pushed) begin
               count_d.drop_late = 1'b1;
             end else begin
               push = 1'b1;
@@ -169,7 +178,7 @@ module fc_dig_cascade
 
   fc_fifo #(
       .T    (dig_single_t),
-      .Depth(CascadeFifoDepth)
+      .Depth(FifoDepth)
   ) u_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -260,6 +269,7 @@ module fc_dig_cascade
       enable_q <= 1'b0;
       out_valid_q <= 1'b0;
       released_q <= '0;
+      pushed_q <= '0;
     end else begin
       enable_q <= enable_i;
       if (out_take) begin
@@ -270,6 +280,12 @@ module fc_dig_cascade
         released_q.value <= take_local ? local_i.single_time : fifo_head.single_time;
       end else if (enable_i && !enable_q) begin
         released_q.valid <= 1'b0;
+      end
+      if (push) begin
+        pushed_q.valid <= 1'b1;
+        pushed_q.value <= extended;
+      end else if (enable_i && !enable_q) begin
+        pushed_q.valid <= 1'b0;
       end
     end
   end
@@ -330,10 +346,12 @@ module fc_dig_cascade
   `FC_ASSERT(casc_push_not_below_release, push && released_q.valid |-> !time_before(
                                           extended, released_q.value))
   `FC_ASSERT(merge_no_upstream_in_hold, floor_hold_i |-> !fifo_pop)
+  `FC_ASSERT(merge_above_heartbeat, out_valid_o && heartbeat_time_i.valid |-> !time_before(
+                                    out_o.single_time, heartbeat_time_i.value))
   `FC_COVER(merge_hold_with_upstream, floor_hold_i && fifo_valid)
   `FC_COVER(casc_timeout, active_q && !upstream_q.valid && lag.valid && local_ready_o)
   `FC_COVER(casc_late_drop, count_q.drop_late)
-  `FC_COVER(casc_fifo_full, fifo_count == FifoCountW'(CascadeFifoDepth))
+  `FC_COVER(casc_fifo_full, fifo_count == FifoCountW'(FifoDepth))
   `FC_COVER(merge_tie, local_valid_i && fifo_valid && local_i.single_time == fifo_head.single_time)
 
 endmodule

@@ -30,6 +30,8 @@ proofs=(
   "dig_link_depth2 dig_link.sby depth2 full"
   "dig_cascade_fifo2 dig_cascade.sby fifo2 full"
   "dig_cascade_fifo2_ties dig_cascade.sby fifo2_ties full"
+  "dig_interp_div_cfd5 dig_interp_div.sby cfd5 full"
+  "dig_interp_div_cfd5_ready dig_interp_div.sby cfd5_ready full"
   "merge_links2_cover merge.sby links2_cover cover"
   "merge_join_links2_cover merge_join.sby links2_cover cover"
   "merge_floor_cover merge_floor.sby cover cover"
@@ -39,6 +41,7 @@ proofs=(
   "dig_sort_depth2_cover dig_sort.sby depth2_cover cover"
   "dig_link_depth2_cover dig_link.sby depth2_cover cover"
   "dig_cascade_fifo2_cover dig_cascade.sby fifo2_cover cover"
+  "dig_interp_div_cfd5_cover dig_interp_div.sby cfd5_cover cover"
 )
 
 run_proof() {

@@ -149,6 +149,11 @@ module fc_dig_interp_div
   `FC_ASSERT(remainder_below_divisor,
              valid_o |-> stage_q[Stages-1].remainder < RemW'(stage_q[Stages-1].divisor))
   `FC_ASSERT(wmark_bounds_output, valid_o && wmark_o.valid |-> !time_before(time_o, wmark_o.value))
+  for (genvar stage = 0; stage < Stages; stage++) begin : g_bound
+    `FC_ASSERT(
+        wmark_bounds_stage,
+        valid_q[stage] && wmark_o.valid |-> !time_before(stage_q[stage].record_time, wmark_o.value))
+  end
   `FC_COVER(cov_stall_full, valid_q == '1 && !ready_i)
   `FC_COVER(cov_fraction_zero, valid_o && fraction_o == '0)
   `FC_COVER(cov_fraction_top, valid_o && fraction_o == '1)

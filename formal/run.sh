@@ -32,6 +32,8 @@ proofs=(
   "dig_cascade_fifo2_ties dig_cascade.sby fifo2_ties full"
   "dig_interp_div_cfd5 dig_interp_div.sby cfd5 full"
   "dig_interp_div_cfd5_ready dig_interp_div.sby cfd5_ready full"
+  "dig_collect_channels2 dig_collect.sby channels2 full"
+  "dig_collect_channels2_ready dig_collect.sby channels2_ready full"
   "merge_links2_cover merge.sby links2_cover cover"
   "merge_join_links2_cover merge_join.sby links2_cover cover"
   "merge_floor_cover merge_floor.sby cover cover"
@@ -42,6 +44,7 @@ proofs=(
   "dig_link_depth2_cover dig_link.sby depth2_cover cover"
   "dig_cascade_fifo2_cover dig_cascade.sby fifo2_cover cover"
   "dig_interp_div_cfd5_cover dig_interp_div.sby cfd5_cover cover"
+  "dig_collect_channels2_cover dig_collect.sby channels2_cover cover"
 )
 
 run_proof() {

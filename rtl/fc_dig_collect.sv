@@ -106,6 +106,29 @@ module fc_dig_collect
   assign out_wmark_o = level_wmark[Levels][0];
 
   // checks
+`ifndef SYNTHESIS
+  int unsigned held;
+  int unsigned inside_q;
+
+  always_comb begin
+    held = 0;
+    for (int level = 1; level <= Levels; level++) begin
+      for (int node = 0; node < Channels; node++) begin
+        held += 32'(level_valid[level][node]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inside_q <= 0;
+    end else begin
+      inside_q <= inside_q + $countones(in_valid_i & in_ready_o) - 32'(out_valid_o && out_ready_i);
+    end
+  end
+`endif
+
+  `FC_ASSERT(collect_conserved, inside_q == held)
   `FC_ASSERT_INIT(collect_channels, Channels >= 2 && Channels <= MaxChannels)
   `FC_ASSERT_HANDSHAKE(collect_out, out_valid_o, out_ready_i, out_o)
   `FC_ASSERT(collect_out_bound, out_valid_o && out_wmark_o.valid |-> !time_before(

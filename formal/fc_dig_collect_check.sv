@@ -18,22 +18,21 @@ module fc_dig_collect_check
 
   localparam int unsigned HighW = TimeW - OffsetW;
   localparam int unsigned AgeW = $clog2(ProgressBound + 2);
-  localparam int unsigned Levels = (Channels <= 4) ? 1 : 2;
+  localparam int unsigned Levels = (Channels <= 4) ? 1 : (Channels <= 16) ? 2 : 3;
 
   // every time shares one upper part, past 2^47, so the modulo compare is exact
   localparam logic [HighW-1:0] High = {1'b1, (HighW - 1)'(0)} | HighW'(10);
 
-  chan_record_t [Channels-1:0] in_record;
+  queue_entry_t [Channels-1:0] in_record;
   wmark_t       [Channels-1:0] in_wmark;
   logic         [Channels-1:0] in_ready;
   logic                        out_valid;
   chan_record_t                out_record;
   wmark_t                      out_wmark;
 
-  // a record names its channel, and the tag rides in the pile-up bit
+  // the tree fills in the channel number, and the tag rides in the pile-up bit
   for (genvar channel = 0; channel < Channels; channel++) begin : g_in
     assign in_record[channel] = '{
-            channel: channel_t'(channel),
             sample_time: {High, in_offset_i[channel]},
             cfd_before: '0,
             cfd_after: '0,

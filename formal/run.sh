@@ -34,6 +34,9 @@ proofs=(
   "dig_interp_div_cfd5_ready dig_interp_div.sby cfd5_ready full"
   "dig_collect_channels2 dig_collect.sby channels2 full"
   "dig_collect_channels2_ready dig_collect.sby channels2_ready full"
+  "dig_collect_channels5 dig_collect.sby channels5 full"
+  "dig_collect_channels5_ready dig_collect.sby channels5_ready full"
+  "dig_queue dig_queue.sby prove full"
   "merge_links2_cover merge.sby links2_cover cover"
   "merge_join_links2_cover merge_join.sby links2_cover cover"
   "merge_floor_cover merge_floor.sby cover cover"
@@ -45,6 +48,7 @@ proofs=(
   "dig_cascade_fifo2_cover dig_cascade.sby fifo2_cover cover"
   "dig_interp_div_cfd5_cover dig_interp_div.sby cfd5_cover cover"
   "dig_collect_channels2_cover dig_collect.sby channels2_cover cover"
+  "dig_queue_cover dig_queue.sby cover cover"
 )
 
 run_proof() {

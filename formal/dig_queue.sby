@@ -16,7 +16,7 @@ prove: read_slang -D SYNTHESIS fc_pkg.sv fc_dig_pkg.sv fc_dig_channel.sv fc_dig_
 cover: read_slang -D SYNTHESIS -D COVER fc_pkg.sv fc_dig_pkg.sv fc_dig_channel.sv fc_dig_queue_check.sv --top fc_dig_queue_check
 prep -top fc_dig_queue_check
 flatten
-cutpoint w:u_channel.keep w:u_channel.found_q w:u_channel.found_time_q w:u_channel.finish_flag_q
+cutpoint w:u_channel.keep w:u_channel.found_q w:u_channel.found_time_q w:u_channel.finish_flag
 opt_clean
 
 [files]

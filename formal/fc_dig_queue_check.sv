@@ -35,7 +35,7 @@ module fc_dig_queue_check
   wmark_t       wmark;
   chan_count_t  count;
 
-  // The script cuts the pulse logic off at keep, found_q, found_time_q and finish_flag_q, so the
+  // The script cuts the pulse logic off at keep, found_q, found_time_q and finish_flag, so the
   // queue sees a free record of any time in any cycle.
   fc_dig_channel u_channel (
       .clk_i         (clk_i),
@@ -70,7 +70,7 @@ module fc_dig_queue_check
   logic [OffsetW-1:0] push_offset;
 
   assign push = u_channel.push;
-  assign tag_push = push && u_channel.finish_flag_q;
+  assign tag_push = push && u_channel.finish_flag;
   assign push_offset = offset(u_channel.found_time_q);
 
   // a record is kept only for a pulse whose crossing was found

@@ -231,7 +231,9 @@ kind (single, heartbeat or reserved), and the first rule that applies decides it
 #. A single's 37-bit difference ``d = (time_low - P[36:0]) mod 2^37`` is read as a signed number. A
    negative d is dropped and counted as backward. Otherwise the single's time is ``P + d`` and P
    takes that time.
-#. A single whose time is below the late floor L is dropped and counted as late.
+#. A single whose time is below the late floor L is dropped and counted as late. So is a single at
+   the time of the last single the merge has released, or of the last single written to the FIFO,
+   whose crystal index is lower than that single's.
 #. Any other single is written to the FIFO.
 
 The upstream term U is what the merge and the heartbeat use in place of the upstream digitizer's
@@ -244,9 +246,10 @@ active, and afterward the digitizer runs with U trailing module time by S.
 
 The late floor L is the latest of A, the time of the last single the merge has released, the time
 of the last heartbeat the link has presented and the time of the last single written to the FIFO. A
-single below L could no longer be sent in order. The last term matters after the input is disabled
-and enabled again with singles still in the FIFO, because P then starts again from the first new
-heartbeat, which may be below them.
+single below L could no longer be sent in order, and neither could one of equal time and lower
+index, because singles of equal time leave in index order. The last term matters after the input is
+disabled and enabled again with singles still in the FIFO, because P then starts again from the
+first new heartbeat, which may be below them.
 Only singles and heartbeats since ``ENABLE`` last rose count, because the link starts a new
 reference at that rise and times may then have moved either way.
 While the upstream digitizer keeps up, L stays below its singles. L can only be predicted exactly

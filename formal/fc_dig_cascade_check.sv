@@ -129,7 +129,7 @@ module fc_dig_cascade_check
   bound_t                   local_floor_q;
   logic       [OffsetW-1:0] now_q;
   logic                     casc_held_q;
-  logic       [  BeatW-1:0] casc_held_q_data;
+  logic       [  BeatW-1:0] casc_held_data_q;
 
   assign local_bits = '{index: local_index_i, offset: local_offset_i};
 
@@ -142,7 +142,7 @@ module fc_dig_cascade_check
       local_floor_q <= '0;
       now_q <= '0;
       casc_held_q <= 1'b0;
-      casc_held_q_data <= '0;
+      casc_held_data_q <= '0;
     end else begin
       local_held_q <= local_valid_i && !local_ready;
       local_held_bits_q <= local_bits;
@@ -156,7 +156,7 @@ module fc_dig_cascade_check
       end
       now_q <= now_offset_i;
       casc_held_q <= casc_tvalid_i && !casc_tready;
-      casc_held_q_data <= casc_tdata;
+      casc_held_data_q <= casc_tdata;
     end
   end
 
@@ -172,7 +172,7 @@ module fc_dig_cascade_check
     end
     if (local_valid_i && local_floor_q.valid) assume (local_offset_i >= local_floor_q.offset);
     if (local_valid_i && local_wmark_valid_i) assume (local_offset_i >= local_wmark_offset_i);
-    if (casc_held_q) assume (casc_tvalid_i && casc_tdata == casc_held_q_data);
+    if (casc_held_q) assume (casc_tvalid_i && casc_tdata == casc_held_data_q);
   end
 
   // merged stream since ENABLE last rose
@@ -244,12 +244,10 @@ module fc_dig_cascade_check
       if (out_valid && out_ready_i && last_valid_q) begin
         assert (!time_before(out_single.single_time, last_q.single_time));
       end
-`ifdef TIES
       if (out_valid && out_ready_i && last_valid_q &&
           out_single.single_time == last_q.single_time) begin
         assert (out_single.local_index >= last_q.local_index);
       end
-`endif
       if (out_valid && heartbeat_valid_i) begin
         assert (!time_before(out_single.single_time, heartbeat_time.value));
       end

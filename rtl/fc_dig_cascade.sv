@@ -74,12 +74,16 @@ module fc_dig_cascade
   wmark_t                        late_q;
   wmark_t                        late_d;
   wmark_t                        released_q;
+  logic         [    LocalW-1:0] released_index_q;
   wmark_t                        pushed_q;
+  logic         [    LocalW-1:0] pushed_index_q;
   logic         [  LowTimeW-1:0] low_diff;
   logic                          wrapped;
   time_t                         extended;
   logic                          below_floor;
   logic                          below_pushed;
+  logic                          tie_pushed;
+  logic                          tie_released;
   logic                          push;
   logic                          fifo_ready;
   logic                          fifo_valid;
@@ -124,9 +128,14 @@ module fc_dig_cascade
   };
 
   // A single below one already written to the FIFO is late as well, because P starts again from a
-  // lower heartbeat when the input is re-enabled with singles still queued.
+  // lower heartbeat when the input is re-enabled with singles still queued. On equal times the
+  // crystal index decides, as on the link.
   assign below_floor = late_q.valid && time_before(extended, late_q.value);
   assign below_pushed = pushed_q.valid && time_before(extended, pushed_q.value);
+  assign tie_pushed = pushed_q.valid && extended == pushed_q.value &&
+      beat_single.local_index < pushed_index_q;
+  assign tie_released = released_q.valid && extended == released_q.value &&
+      beat_single.local_index < released_index_q;
 
   // arrival rules, the first that applies decides
   always_comb begin
@@ -152,7 +161,7 @@ module fc_dig_cascade
             count_d.drop_backward = 1'b1;
           end else begin
             upstream_d.value = extended;
-            if (below_floor || below_pushed) begin
+            if (below_floor || below_pushed || tie_pushed || tie_released) begin
               count_d.drop_late = 1'b1;
             end else begin
               push = 1'b1;
@@ -269,7 +278,9 @@ module fc_dig_cascade
       enable_q <= 1'b0;
       out_valid_q <= 1'b0;
       released_q <= '0;
+      released_index_q <= '0;
       pushed_q <= '0;
+      pushed_index_q <= '0;
     end else begin
       enable_q <= enable_i;
       if (out_take) begin
@@ -278,12 +289,14 @@ module fc_dig_cascade
       if (out_take && (take_local || take_upstream)) begin
         released_q.valid <= 1'b1;
         released_q.value <= take_local ? local_i.single_time : fifo_head.single_time;
+        released_index_q <= take_local ? local_i.local_index : fifo_head.local_index;
       end else if (enable_i && !enable_q) begin
         released_q.valid <= 1'b0;
       end
       if (push) begin
         pushed_q.valid <= 1'b1;
         pushed_q.value <= extended;
+        pushed_index_q <= beat_single.local_index;
       end else if (enable_i && !enable_q) begin
         pushed_q.valid <= 1'b0;
       end

@@ -1,7 +1,7 @@
 module fc_dig_interp_div_check
   import fc_pkg::*;
 #(
-    parameter int unsigned CfdW = 5,
+    parameter int unsigned CfdW = 4,
     parameter int unsigned FracW = 3,
     parameter int unsigned OffsetW = 3
 ) (

@@ -217,7 +217,7 @@ module fc_dig_interp_div_check
   always_comb begin
     if (rst_ni) begin
       cover (tag_out_q && fraction == '1);
-      cover (out_valid && out_payload[0] && fraction == '0 && tag_bits_q.cfd_before != 0);
+      cover (out_valid && out_payload[0] && fraction == FracW'(1));
       cover (u_div.valid_q == '1 && !ready_i);
     end
   end

@@ -470,6 +470,155 @@ never ambiguous. The ingress takes 32 cycles to join, more than the 6 and 10 cyc
 needs. Each property also runs as a concurrent assertion in the testbenches (``merge_out_order``,
 ``merge_latest_monotone``, ``ingress_floor_joined_monotone`` and the join offers of the ingress).
 
+Digitizer proofs
+~~~~~~~~~~~~~~~~
+
+The runs named ``dig_*`` prove the ordering path of ``fc_dig`` unit by unit. Every proof is
+complete and runs with ``abc pdr``, and every cover run with ``smtbmc`` and yices. The FIFOs of the cascade input and the link are ``fc_fifo``, whose proof is
+above. Every environment gives the contract of the stage before it: a record or single is held
+until it is taken, and it is never below a watermark, floor or heartbeat time already given. The
+sort, cascade and link take their buffer depths as parameters (``Depth``, ``FifoDepth``), which
+default to the sizes of the specification, so the proofs run small. Times share one upper part
+above 2^47 and have 2 or 3 free low bits. In the link proof the free bits count in steps of 2^13
+LSB, so steps of 2^14 LSB and more, and with them bridging heartbeats, can occur. Channel times
+are whole cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - unit and size
+     - properties
+     - concurrent assertions
+   * - ``dig_sort_depth2``, ``dig_sort_depth3``
+     - ``fc_dig_sort``, 2 and 3 entries
+     - a released head is strictly below every watermark given so far, and so below every single
+       still upstream (DG1), singles leave in key order, the output watermark is at or below the
+       head and every watermark given, a tagged single is held once and leaves once unchanged or
+       is dropped as the latest of a full buffer
+     - ``sort_release_below_upstream``, ``sort_in_above_floor``, ``sort_out_order``,
+       ``sort_wmark_below_floor``, ``sort_wmark_bounds_head``
+   * - ``dig_link_depth2``
+     - ``fc_dig_link``, 2-entry output buffer
+     - every beat is at or above the beat before it and less than 2^14 LSB above it, no beat is
+       below a heartbeat presented since ``ENABLE`` last rose, the first beat after reset or a rise
+       of ``ENABLE`` is a heartbeat, singles of equal time leave in index order, a beat is held
+       until taken, a tagged single leaves once unchanged
+     - ``link_in_order``, ``link_legal_step``, ``link_above_heartbeat``, ``link_heartbeat_first``,
+       ``link_beat_held``, ``link_beat_stable``
+   * - ``dig_cascade_fifo2``
+     - ``fc_dig_cascade``, 2-entry FIFO
+     - merge output in time order, and in crystal index order on equal times, since ``ENABLE``
+       last rose, never below the heartbeat that the link presents and never below the merge
+       floor, with upstream beats of every kind in any order and ``ENABLE``, ``CASCADE_ENABLE``
+       and the hold free
+     - ``merge_order``, ``merge_above_heartbeat``, ``merge_floor_bound``,
+       ``casc_push_not_below_release``
+   * - ``dig_collect_channels2``, ``dig_collect_channels5``
+     - ``fc_dig_collect``, 2 channels (one level) and 5 channels (two levels)
+     - a tagged record is held in at most one node and leaves once, unchanged and with the number
+       of the channel that offered it, the output watermark is at or below the record in the root
+       and every watermark the channels have given
+     - ``collect_conserved``, ``collect_out_bound``, ``node_wmark_bound``
+   * - ``dig_collect_channels2_ready``
+     - 2 channels, output always ready
+     - a record leaves the tree at most 2 cycles after the cycle in which its channel first offers
+       it
+     - none
+   * - ``dig_interp_div_cfd4``
+     - ``fc_dig_interp_div``, 4-bit CFD samples, 3 fraction bits (4 stages)
+     - the fraction is 2^3 times -c[m-1] / (c[m] - c[m-1]), rounded down, a tagged record leaves once with its
+       time and payload, the output watermark is at or below every record in the stages and every
+       watermark given
+     - ``remainder_below_divisor``, ``wmark_bounds_stage``, ``wmark_bounds_output``
+   * - ``dig_interp_div_cfd4_ready``
+     - the same, output always ready
+     - a record leaves 4 cycles after it is taken
+     - none
+   * - ``dig_queue``
+     - record queue of ``fc_dig_channel``
+     - at most 2 records, no push to a full queue, the head held until taken, a tagged record
+       leaves once and in order, the watermark at or below both queued records
+     - ``queue_count_range``, ``queue_no_overflow``, ``queue_head_bound``, ``queue_tail_bound``,
+       ``record_held``, ``record_stable``
+
+Every unit has a cover run (``dig_*_cover``, depth 8 to 16) that reaches its tagged record
+leaving, a drop or overflow, and the other cases its properties are about. The task
+``channels5_ready`` of ``formal/dig_collect.sby`` is left out of ``make formal`` for CPU time. Run
+alone, it proves that at 5 channels a record leaves the tree at most 10 cycles after the cycle in
+which its channel first offers it, and that a record can take exactly 10.
+
+The sort's concurrent assertions track the highest watermark since the last hold and leave out a
+head released before the hold ended, because a time load or a new ``TIME_OFFSET`` can bring
+singles below both. The proofs have no such step. In the cascade proof ``CASCADE_SKEW`` and
+``TIME_OFFSET`` are zero, so A is module time, which never falls. The heartbeat time never falls
+while ``ENABLE`` stays set, and a new one is at most the merge floor of the cycle before, the last
+single taken or the heartbeat before it, as the link forms it. ``ENABLE`` rises only while the
+merge register and the FIFO are empty, as in the software sequence that waits for the link to go
+quiet. Without that assumption a single of the run before, still in the merge register, is not
+covered by L and can leave above an upstream single of the new run. The record queue proof cuts
+the pulse logic off at ``keep``, ``found_q``, ``found_time_q`` and ``finish_flag``, so that any
+record can be pushed in any cycle. Whether a channel's watermark bounds its later records depends
+on that pulse logic and is not proved. The interpolation unit's fine-time table stage and crystal
+map, the sort with the collect tree and divider together, and the collect tree at three levels are
+not proved.
+
+The cascade proof found two cases that the specification allowed and the RTL got wrong. In the
+first, the cascade input was disabled and enabled again while its FIFO held a single at time 6,
+the upstream digitizer went on with a heartbeat at 4 and a single at 4, and that single reached the
+check stage in the cycle after the 6 had left the merge. L still held the release before, so the
+4 was written to the FIFO and sent after the 6. In the second, a local single at time t with index
+1 was released while the cascade input was disabled, the input was enabled, and an upstream single
+at t with index 0 passed L, which compared times only, and left after it. An upstream digitizer
+that sends two singles of equal time out of index order across such a gap did the same through the
+FIFO. L now also covers the last single written to the FIFO, and on equal times a single is late
+if its index is below that of the last single released or written (see :doc:`dig_interface`,
+section Cascade input).
+
+The table gives a run of the ``dig_*`` entries of ``formal/run.sh``, the script of ``make formal``,
+alone and one at a time (``FORMAL_JOBS=1``), with the CPU time that SymbiYosys reports for each.
+All 16 pass, and the whole run took 271 CPU seconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - result
+     - CPU seconds
+   * - ``dig_sort_depth2``
+     - complete proof
+     - 3
+   * - ``dig_sort_depth3``
+     - complete proof
+     - 8
+   * - ``dig_link_depth2``
+     - complete proof
+     - 43
+   * - ``dig_cascade_fifo2``
+     - complete proof
+     - 148
+   * - ``dig_collect_channels2``
+     - complete proof
+     - 2
+   * - ``dig_collect_channels2_ready``
+     - complete proof
+     - 2
+   * - ``dig_collect_channels5``
+     - complete proof
+     - 11
+   * - ``dig_interp_div_cfd4``
+     - complete proof
+     - 18
+   * - ``dig_interp_div_cfd4_ready``
+     - complete proof
+     - 10
+   * - ``dig_queue``
+     - complete proof
+     - 6
+   * - the six ``dig_*_cover`` runs
+     - every cover reached
+     - 6
+
 Coverage
 --------
 

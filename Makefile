@@ -12,12 +12,15 @@ $(if $(filter-out $(BLOCK_NAMES),$(BLOCK)),$(error BLOCK takes $(BLOCK_NAMES), n
 BLOCKS := $(BLOCK)
 
 # shipped build configurations of each block: name and parameter overrides
-CONFIGS_cdu := default nohist nodelayed minimal
+CONFIGS_cdu := default nohist nodelayed minimal reduced
 CONFIGS_dig := dig_default dig_ch8
 PARAMS_default :=
 PARAMS_nohist := HistEn=0
 PARAMS_nodelayed := DelayedEn=0
 PARAMS_minimal := HistEn=0 DelayedEn=0
+# the unit sizes of layout at reduced size
+PARAMS_reduced := NumLinks=2 HistCacheLines=8 HistMaxFills=4 HistPendingDepth=8 HistInputDepth=8 \
+  CoincGroupMax=4 CoincHistDepth=128 CoincFovModules=4
 PARAMS_dig_default := Channels=64
 PARAMS_dig_ch8 := Channels=8
 CONFIGS := $(foreach block,$(BLOCKS),$(CONFIGS_$(block)))

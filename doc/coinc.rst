@@ -119,6 +119,36 @@ Ports
      - 32 bits
      - FOV row addressed by ``table_bus_i``, in the same cycle
 
+Build parameters
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - default
+     - meaning
+   * - ``DelayedEn``
+     - 1
+     - history, delayed engine and second FOV lane present
+   * - ``GroupMax``
+     - 16
+     - members kept in each prompt and each delayed window. A take-all group or delayed window of
+       more singles is counted as over the limit and gives no event.
+   * - ``HistDepth``
+     - 512
+     - singles in the history ring (128, 256 or 512). A delayed window is lost when its start lies
+       more than ``HistDepth - 64`` singles before the last member. A rewind goes back
+       ``HistDepth - 16`` singles, and a cursor is pushed forward at ``HistDepth - 4``.
+   * - ``FovModules``
+     - 32
+     - modules in the FOV table (a power of two from 2 to 32). A candidate with a module at or
+       above it is rejected. Rows and columns at or above it read as zero and ignore writes.
+
+Values below the defaults exist only for layout at reduced size (``fc_cdu`` passes
+``CoincGroupMax``, ``CoincHistDepth`` and ``CoincFovModules``). The figures on this page are those
+of the defaults.
+
 Group former
 ------------
 

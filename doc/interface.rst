@@ -104,9 +104,21 @@ Build parameters
    * - ``HistInputDepth``
      - 16
      - entries of the histogram input queue
+   * - ``CoincGroupMax``
+     - 16
+     - singles kept in each prompt and delayed window, the take-all limit of counters 10 and 11
+   * - ``CoincHistDepth``
+     - 512
+     - singles in the sorter's history ring (128, 256 or 512). The loss limit of counter 12 is
+       64 less.
+   * - ``CoincFovModules``
+     - 32
+     - modules in the FOV table (a power of two from 2 to 32). Pairs with a module at or above it
+       are rejected, and the table rows and columns at or above it read as zero.
 
-The four histogrammer sizes exist only for layout and gate-level runs at reduced size. The
-histogram latency and rate figures of this specification hold at the defaults.
+The four histogrammer sizes and the three sorter sizes exist only for layout and gate-level runs
+at reduced size. The histogram latency and rate figures and the counter rules of this
+specification hold at the defaults.
 
 Reset
 ~~~~~

@@ -7,7 +7,10 @@ module fc_cdu
     parameter int unsigned HistCacheLines = HistLines,
     parameter int unsigned HistMaxFills = 24,
     parameter int unsigned HistPendingDepth = 32,
-    parameter int unsigned HistInputDepth = 16
+    parameter int unsigned HistInputDepth = 16,
+    parameter int unsigned CoincGroupMax = fc_coinc_pkg::GroupMaxDefault,
+    parameter int unsigned CoincHistDepth = fc_coinc_pkg::HistDepthDefault,
+    parameter int unsigned CoincFovModules = Modules
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -271,7 +274,10 @@ module fc_cdu
   );
 
   fc_coinc #(
-      .DelayedEn(DelayedEn)
+      .DelayedEn (DelayedEn),
+      .GroupMax  (CoincGroupMax),
+      .HistDepth (CoincHistDepth),
+      .FovModules(CoincFovModules)
   ) u_coinc (
       .clk_i               (clk_i),
       .rst_ni              (rst_n),

@@ -2,7 +2,10 @@ module fc_coinc
   import fc_pkg::*;
   import fc_coinc_pkg::*;
 #(
-    parameter bit DelayedEn = 1'b1
+    parameter bit DelayedEn = 1'b1,
+    parameter int unsigned GroupMax = GroupMaxDefault,
+    parameter int unsigned HistDepth = HistDepthDefault,
+    parameter int unsigned FovModules = Modules
 ) (
     input  logic              clk_i,
     input  logic              rst_ni,
@@ -28,11 +31,14 @@ module fc_coinc
 );
 
   `include "fc_assert.svh"
+  `include "fc_coinc_group.svh"
 
   localparam int unsigned ClosedDepth = 4;
   localparam int unsigned EngineDepth = 2;
   localparam int unsigned EventDepth = 4;
   localparam int unsigned FovLanes = DelayedEn ? 2 : 1;
+
+  `FC_COINC_GROUP_T(group_t, GroupMax)
 
   localparam int unsigned ClosedCountW = $clog2(ClosedDepth + 1);
   localparam int unsigned EngineCountW = $clog2(EngineDepth + 1);
@@ -121,7 +127,10 @@ module fc_coinc
 
   assign in_ready_o = former_ready && running_q;
 
-  fc_coinc_former u_former (
+  fc_coinc_former #(
+      .GroupMax(GroupMax),
+      .group_t (group_t)
+  ) u_former (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .in_valid_i  (in_valid_i && running_q),
@@ -156,7 +165,11 @@ module fc_coinc
   );
 
   if (DelayedEn) begin : g_history
-    fc_coinc_history u_history (
+    fc_coinc_history #(
+        .GroupMax (GroupMax),
+        .HistDepth(HistDepth),
+        .group_t  (group_t)
+    ) u_history (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
         .hist_write_i  (hist_write),
@@ -190,7 +203,9 @@ module fc_coinc
     assign backlog = 1'b0;
   end
 
-  fc_coinc_hold u_hold (
+  fc_coinc_hold #(
+      .group_t(group_t)
+  ) u_hold (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (collected_valid),
@@ -220,7 +235,10 @@ module fc_coinc
       .count_o    (prompt_group_count)
   );
 
-  fc_coinc_prompt u_prompt (
+  fc_coinc_prompt #(
+      .GroupMax(GroupMax),
+      .group_t (group_t)
+  ) u_prompt (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (prompt_group_valid),
@@ -233,7 +251,8 @@ module fc_coinc
 
   // one fov table serves both engines
   fc_coinc_fov #(
-      .Lanes(FovLanes)
+      .Lanes       (FovLanes),
+      .TableModules(FovModules)
   ) u_fov (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -288,7 +307,10 @@ module fc_coinc
         .count_o    (delayed_group_count)
     );
 
-    fc_coinc_delayed u_delayed (
+    fc_coinc_delayed #(
+        .GroupMax(GroupMax),
+        .group_t (group_t)
+    ) u_delayed (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .in_valid_i (delayed_group_valid),
@@ -395,6 +417,7 @@ module fc_coinc
     end
   end
 
+  `FC_ASSERT_INIT(coinc_group_max, GroupMax >= 2)
   `FC_ASSERT(out_epoch_order, out_valid_o && out_epoch_valid_q |-> out_o.epoch == out_epoch_q)
   `FC_ASSERT_HANDSHAKE(coinc_out, out_valid_o, out_ready_i, out_o)
   `FC_ASSERT(coinc_in_stable, in_valid_i && !in_ready_o && running_q |=> in_valid_i)

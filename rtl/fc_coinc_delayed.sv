@@ -1,7 +1,10 @@
 module fc_coinc_delayed
   import fc_pkg::*;
   import fc_coinc_pkg::*;
-(
+#(
+    parameter int unsigned GroupMax = GroupMaxDefault,
+    parameter type group_t = fc_coinc_pkg::group_t
+) (
     input  logic   clk_i,
     input  logic   rst_ni,
     input  logic   in_valid_i,
@@ -13,6 +16,10 @@ module fc_coinc_delayed
 );
 
   `include "fc_assert.svh"
+
+  localparam int unsigned GroupIndexW = $clog2(GroupMax);
+  localparam int unsigned SizeW = $clog2(GroupMax + 2);
+  localparam logic [SizeW-1:0] SizeOver = SizeW'(GroupMax + 1);
 
   logic                      current_valid_q;
   /* verilator lint_off UNUSEDSIGNAL */

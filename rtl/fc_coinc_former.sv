@@ -1,7 +1,10 @@
 module fc_coinc_former
   import fc_pkg::*;
   import fc_coinc_pkg::*;
-(
+#(
+    parameter int unsigned GroupMax = GroupMaxDefault,
+    parameter type group_t = fc_coinc_pkg::group_t
+) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
     input  logic                   in_valid_i,
@@ -23,6 +26,10 @@ module fc_coinc_former
 );
 
   `include "fc_assert.svh"
+
+  localparam int unsigned GroupIndexW = $clog2(GroupMax);
+  localparam int unsigned SizeW = $clog2(GroupMax + 2);
+  localparam logic [SizeW-1:0] SizeOver = SizeW'(GroupMax + 1);
 
   // open window
   logic                                                open_q;
@@ -163,7 +170,7 @@ module fc_coinc_former
       second_energy_q <= '0;
       best_first_q <= 1'b1;
     end else if (is_single && joins) begin
-      size_q <= size_step(size_q);
+      size_q <= (size_q == SizeOver) ? size_q : size_q + 1'b1;
       last_seq_q <= hist_seq_i;
       if (size_q == SizeW'(1) || in_i.energy > best_energy_q) begin
         if (in_i.energy > best_energy_q) begin

@@ -1,7 +1,8 @@
 module fc_coinc_fov
   import fc_pkg::*;
 #(
-    parameter int unsigned Lanes = 2
+    parameter int unsigned Lanes = 2,
+    parameter int unsigned TableModules = Modules
 ) (
     input  logic               clk_i,
     input  logic               rst_ni,
@@ -25,35 +26,47 @@ module fc_coinc_fov
   `include "fc_assert.svh"
 
   localparam int unsigned ModuleW = $clog2(Modules);
+  localparam int unsigned TableIndexW = $clog2(TableModules);
   localparam int unsigned FovIndexW = 2 * ModuleW;
 
-  typedef logic [Modules-1:0] row_t;
+  typedef logic [TableModules-1:0] row_t;
 
   // two banks of module-pair rows, row the lower module
-  row_t [        1:0][Modules-1:0] table_q;
+  row_t [            1:0][TableModules-1:0] table_q;
 
-  logic [ModuleW-1:0]              bus_row;
-  logic                            bus_write;
+  logic [    ModuleW-1:0]                   bus_module;
+  logic [TableIndexW-1:0]                   bus_row;
+  logic                                     bus_in_table;
+  logic                                     bus_write;
 
-  assign bus_row   = table_bus_i.index[ModuleW-1:0];
+  assign bus_module = table_bus_i.index[ModuleW-1:0];
+  assign bus_row = TableIndexW'(bus_module);
+  assign bus_in_table = {1'b0, bus_module} < (ModuleW + 1)'(TableModules);
   assign bus_write = table_bus_i.write && table_bus_i.target == BankTableFov;
 
   // A bus write wins over the copy for its own row, so that a write accepted in the cycle of the
   // copy is kept.
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
-    for (genvar row = 0; row < Modules; row++) begin : g_row
-      logic written;
-      logic copied;
+    for (genvar row = 0; row < TableModules; row++) begin : g_row
+      logic                written;
+      logic                copied;
+      /* verilator lint_off UNUSEDSIGNAL */
+      // a table of fewer modules keeps only their columns
+      logic [ApbDataW-1:0] merged;
+      /* verilator lint_on UNUSEDSIGNAL */
 
-      assign written = bus_write && table_bus_i.bank == 1'(bank) && bus_row == ModuleW'(row);
-      assign copied  = table_copy_i.valid && table_copy_i.source != 1'(bank);
+      assign written = bus_write && bus_in_table && table_bus_i.bank == 1'(bank) &&
+          bus_row == TableIndexW'(row);
+      assign copied = table_copy_i.valid && table_copy_i.source != 1'(bank);
+      assign merged = strobe_merge(
+          ApbDataW'(table_q[bank][row]), table_bus_i.data, table_bus_i.strb
+      );
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           table_q[bank][row] <= '1;
         end else if (written) begin
-          table_q[bank][row] <=
-              strobe_merge(table_q[bank][row], table_bus_i.data, table_bus_i.strb);
+          table_q[bank][row] <= merged[TableModules-1:0];
         end else if (copied) begin
           table_q[bank][row] <= table_q[1-bank][row];
         end
@@ -61,7 +74,7 @@ module fc_coinc_fov
     end
   end
 
-  assign table_read_o = table_q[table_bus_i.bank][bus_row];
+  assign table_read_o = bus_in_table ? ApbDataW'(table_q[table_bus_i.bank][bus_row]) : '0;
 
   // lookup lanes
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
@@ -75,6 +88,12 @@ module fc_coinc_fov
     logic                   index_ready;
     logic                   out_free;
     logic                   accepted;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the row is never above the column, so the column alone is range checked
+    logic   [  ModuleW-1:0] row;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic   [  ModuleW-1:0] column;
+    logic                   in_table;
 
     assign module_a = in_i[lane].crystal_a[CrystalW-1-:ModuleW];
     assign module_b = in_i[lane].crystal_b[CrystalW-1-:ModuleW];
@@ -100,8 +119,11 @@ module fc_coinc_fov
       end
     end
 
+    assign row = index_q[FovIndexW-1:ModuleW];
+    assign column = index_q[ModuleW-1:0];
+    assign in_table = {1'b0, column} < (ModuleW + 1)'(TableModules);
     assign accepted = (index_event_q.kind == ItemToken) ||
-        table_q[index_event_q.epoch][index_q[FovIndexW-1:ModuleW]][index_q[ModuleW-1:0]];
+        (in_table && table_q[index_event_q.epoch][TableIndexW'(row)][TableIndexW'(column)]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -125,5 +147,8 @@ module fc_coinc_fov
   end
 
   `FC_ASSERT(fov_write_row, bus_write |-> table_bus_i.index < TableWordW'(Modules))
+  `FC_ASSERT_INIT(
+      fov_table_modules,
+      TableModules >= 2 && TableModules <= Modules && (TableModules & (TableModules - 1)) == 0)
 
 endmodule

@@ -1,7 +1,11 @@
 module fc_coinc_history
   import fc_pkg::*;
   import fc_coinc_pkg::*;
-(
+#(
+    parameter int unsigned GroupMax = GroupMaxDefault,
+    parameter int unsigned HistDepth = HistDepthDefault,
+    parameter type group_t = fc_coinc_pkg::group_t
+) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
     input  logic                   hist_write_i,
@@ -26,8 +30,14 @@ module fc_coinc_history
 
   `include "fc_assert.svh"
 
+  localparam int unsigned GroupIndexW = $clog2(GroupMax);
+  localparam int unsigned SizeW = $clog2(GroupMax + 2);
+  localparam logic [SizeW-1:0] SizeOver = SizeW'(GroupMax + 1);
+  localparam int unsigned HistAddrW = $clog2(HistDepth);
   localparam int unsigned BankDepth = HistDepth / 2;
   localparam int unsigned BankAddrW = HistAddrW - 1;
+  // 448 at 512 entries, so a kept window plus the backlog stays clear of the forced push
+  localparam int unsigned LossLimit = HistDepth - 64;
   localparam logic [SeqW-1:0] LagLimit = SeqW'(HistDepth - 4);
   localparam logic [SeqW-1:0] Restart = SeqW'(HistDepth - 16);
 
@@ -216,7 +226,8 @@ module fc_coinc_history
       work_d.delayed_lost = 1'b1;
     end
     if (collect) begin
-      work_d.delayed_size = size_step(work_q.delayed_size);
+      work_d.delayed_size = (work_q.delayed_size == SizeOver) ? work_q.delayed_size :
+          work_q.delayed_size + 1'b1;
       if (take_all) begin
         if (work_q.delayed_size < SizeW'(GroupMax)) begin
           work_d.delayed_member[GroupIndexW'(work_q.delayed_size)] = incoming;
@@ -384,6 +395,9 @@ module fc_coinc_history
   assign count_over_o = finish && work_pairs && take_all && !work_d.delayed_lost &&
       (work_d.delayed_size == SizeOver) && !prompt_over;
 
+  `FC_ASSERT_INIT(
+      history_depth,
+      HistDepth >= 128 && HistDepth <= (1 << (SeqW - 1)) && (HistDepth & (HistDepth - 1)) == 0)
   `FC_COVER(cov_history_forced, forced[0] || forced[1])
   `FC_COVER(cov_history_rewind, rewind[0] || rewind[1])
   `FC_COVER(cov_history_rewind_wrap, (rewind[0] || rewind[1]) && !filled_q && (head_q >= Restart))

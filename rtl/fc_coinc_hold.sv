@@ -1,7 +1,9 @@
 module fc_coinc_hold
   import fc_pkg::*;
   import fc_coinc_pkg::*;
-(
+#(
+    parameter type group_t = fc_coinc_pkg::group_t
+) (
     input  logic   clk_i,
     input  logic   rst_ni,
     input  logic   in_valid_i,

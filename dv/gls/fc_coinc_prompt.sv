@@ -2,7 +2,10 @@
 module fc_coinc_prompt
   import fc_pkg::*;
   import fc_coinc_pkg::*;
-(
+#(
+    parameter int unsigned GroupMax = GroupMaxDefault,
+    parameter type group_t = fc_coinc_pkg::group_t
+) (
     input  logic   clk_i,
     input  logic   rst_ni,
     input  logic   in_valid_i,

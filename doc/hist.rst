@@ -43,6 +43,11 @@ Parameter        Default Meaning
 ``QueueDepth``   4       entries of the write queue
 ================ ======= ======================================================
 
+The line data array of ``fc_hist_exec`` keeps 32 rows when ``Lines`` is
+smaller, because the smallest register file macro has 32 rows and a smaller
+array would be built from flops. ``fc_hist_addr`` has no part that depends on
+the cache size.
+
 Ports
 -----
 

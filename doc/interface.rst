@@ -104,6 +104,9 @@ Build parameters
    * - ``HistInputDepth``
      - 16
      - entries of the histogram input queue
+   * - ``HistQueueDepth``
+     - 4
+     - entries of the histogram write queue
    * - ``CoincGroupMax``
      - 16
      - singles kept in each prompt and delayed window, the take-all limit of counters 10 and 11
@@ -116,7 +119,7 @@ Build parameters
      - modules in the FOV table (a power of two from 2 to 32). Pairs with a module at or above it
        are rejected, and the table rows and columns at or above it read as zero.
 
-The four histogrammer sizes and the three sorter sizes exist only for layout and gate-level runs
+The five histogrammer sizes and the three sorter sizes exist only for layout and gate-level runs
 at reduced size. The histogram latency and rate figures and the counter rules of this
 specification hold at the defaults.
 

@@ -8,6 +8,7 @@ module fc_cdu
     parameter int unsigned HistMaxFills = 24,
     parameter int unsigned HistPendingDepth = 32,
     parameter int unsigned HistInputDepth = 16,
+    parameter int unsigned HistQueueDepth = 4,
     parameter int unsigned CoincGroupMax = fc_coinc_pkg::GroupMaxDefault,
     parameter int unsigned CoincHistDepth = fc_coinc_pkg::HistDepthDefault,
     parameter int unsigned CoincFovModules = Modules
@@ -356,7 +357,8 @@ module fc_cdu
         .Lines       (HistCacheLines),
         .MaxFills    (HistMaxFills),
         .PendingDepth(HistPendingDepth),
-        .InputDepth  (HistInputDepth)
+        .InputDepth  (HistInputDepth),
+        .QueueDepth  (HistQueueDepth)
     ) u_hist (
         .clk_i        (clk_i),
         .rst_ni       (rst_n),

@@ -30,6 +30,11 @@ module fc_hist_exec
   localparam int unsigned SatDrainMax = 6;
   localparam logic [CounterW-1:0] CounterMax = '1;
 
+  // The array keeps at least 32 rows, the depth of the smallest register file macro, so that a
+  // build with fewer lines still holds it in macros and not in thousands of flops.
+  localparam int unsigned DataDepth = (Lines < 32) ? 32 : Lines;
+  localparam int unsigned DataAddrW = $clog2(DataDepth);
+
   typedef logic [LineW-1:0] line_t;
   typedef logic [CountersPerLine-1:0][CounterW-1:0] line_data_t;
 
@@ -93,15 +98,15 @@ module fc_hist_exec
 
   // line data array
   fc_ram_1r1w #(
-      .Depth(Lines),
+      .Depth(DataDepth),
       .Width(AxiDataW)
   ) u_data (
       .clk_i       (clk_i),
       .write_i     (write),
-      .write_addr_i(line_q),
+      .write_addr_i(DataAddrW'(line_q)),
       .write_data_i(result),
       .read_i      (op_valid_i),
-      .read_addr_i (op_line_i),
+      .read_addr_i (DataAddrW'(op_line_i)),
       .read_data_o (read_data)
   );
 

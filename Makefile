@@ -20,7 +20,7 @@ PARAMS_nodelayed := DelayedEn=0
 PARAMS_minimal := HistEn=0 DelayedEn=0
 # the unit sizes of layout at reduced size
 PARAMS_reduced := NumLinks=2 HistCacheLines=8 HistMaxFills=4 HistPendingDepth=8 HistInputDepth=8 \
-  HistQueueDepth=2 CoincGroupMax=4 CoincHistDepth=128 CoincFovModules=4
+  HistQueueDepth=2 CoincGroupMax=4 CoincHistDepth=128 CoincFovModules=4 LorSpanEntries=8
 PARAMS_dig_default := Channels=64
 PARAMS_dig_ch8 := Channels=8
 CONFIGS := $(foreach block,$(BLOCKS),$(CONFIGS_$(block)))

@@ -270,7 +270,7 @@ FOV table
 ---------
 
 The FOV table is held in ``fc_coinc_fov`` as two banks of 32 rows of 32 flops, and the span table
-in ``fc_lor`` as two banks of 127 entries. Both reset to the values of the bank registers. The
+in ``fc_lor_span`` (inside ``fc_lor``) as two banks of 127 entries. Both reset to the values of the bank registers. The
 register block reaches them over one table bus and one copy strobe, shared by the two units.
 
 .. list-table::

@@ -118,9 +118,13 @@ Build parameters
      - 32
      - modules in the FOV table (a power of two from 2 to 32). Pairs with a module at or above it
        are rejected, and the table rows and columns at or above it read as zero.
+   * - ``LorSpanEntries``
+     - 127
+     - span table entries. Pairs whose span index is at or above it are counted in counter 15, and
+       those entries read as zero.
 
-The five histogrammer sizes and the three sorter sizes exist only for layout and gate-level runs
-at reduced size. The histogram latency and rate figures and the counter rules of this
+The five histogrammer sizes, the three sorter sizes and the span table size exist only for layout
+and gate-level runs at reduced size. The histogram latency and rate figures and the counter rules of this
 specification hold at the defaults.
 
 Reset

@@ -16,8 +16,12 @@ LOR and TOF stage
 reads the bank of its own ``epoch`` tag in each stage, so items of both epochs can be in the
 pipeline together. The scalar settings arrive as ``lor_bank_t [1:0]`` (enables, radial half, TOF
 half range, reciprocal and bin count). The span table of
-both banks is held in ``fc_lor`` and written, copied and read over the table bus, as described in
-*Coincidence sorter*, section FOV table.
+both banks is held in ``fc_lor_span``, inside ``fc_lor``, and written, copied and read over the
+table bus, as described in *Coincidence sorter*, section FOV table. Its ``Entries`` parameter
+(``LorSpanEntries`` of ``fc_cdu``, default 127) exists only for layout at reduced size. A smaller
+table holds the span indexes below its size. A higher index reads as an invalid entry, so the
+event is counted as outside the span table, and a bus access to such an entry reads zero and
+writes nothing.
 
 .. list-table::
    :header-rows: 1

@@ -18,6 +18,7 @@ rtl/fc_coinc_prompt.sv
 rtl/fc_coinc_delayed.sv
 rtl/fc_coinc_hold.sv
 rtl/fc_coinc.sv
+rtl/fc_lor_span.sv
 rtl/fc_lor.sv
 rtl/fc_listmode.sv
 rtl/fc_hist_addr.sv

@@ -11,7 +11,8 @@ module fc_cdu
     parameter int unsigned HistQueueDepth = 4,
     parameter int unsigned CoincGroupMax = fc_coinc_pkg::GroupMaxDefault,
     parameter int unsigned CoincHistDepth = fc_coinc_pkg::HistDepthDefault,
-    parameter int unsigned CoincFovModules = Modules
+    parameter int unsigned CoincFovModules = Modules,
+    parameter int unsigned LorSpanEntries = SpanEntries
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -301,7 +302,9 @@ module fc_cdu
       .fov_read_o          (fov_read)
   );
 
-  fc_lor u_lor (
+  fc_lor #(
+      .SpanTableEntries(LorSpanEntries)
+  ) u_lor (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
       .in_valid_i     (event_valid),

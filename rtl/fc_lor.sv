@@ -1,6 +1,8 @@
 module fc_lor
   import fc_pkg::*;
-(
+#(
+    parameter int unsigned SpanTableEntries = SpanEntries
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -44,8 +46,6 @@ module fc_lor
   localparam int unsigned HalfRecipW = TofRecipW / 2;
   localparam int unsigned RingLsb = OffsetW;
   localparam int unsigned ModuleLsb = LocalCrystalW;
-  localparam int unsigned SpanValidBit = 31;
-  localparam int unsigned SpanSegmentLsb = 16;
 
   typedef logic [TransW-1:0] trans_t;
   typedef logic [RingW-1:0] ring_t;
@@ -64,123 +64,72 @@ module fc_lor
     logic          late;
   } carry_t;
 
-  logic                                          accept;
-  logic                                          ready_q;
+  logic                         accept;
+  logic                         ready_q;
 
   // orientation registers
-  logic                                          valid1_q;
-  carry_t                                        carry1_q;
-  logic                                          negate1_q;
-  logic                                          same1_q;
-  logic        [      SumW-1:0]                  sum1_q;
-  trans_t                                        diff1_q;
-  logic signed [       DtW-1:0]                  dt1_q;
+  logic                         valid1_q;
+  carry_t                       carry1_q;
+  logic                         negate1_q;
+  logic                         same1_q;
+  logic        [      SumW-1:0] sum1_q;
+  trans_t                       diff1_q;
+  logic signed [       DtW-1:0] dt1_q;
 
   // wrap registers
-  logic                                          valid2_q;
-  carry_t                                        carry2_q;
-  logic                                          same2_q;
-  logic        [     ViewW-1:0]                  view2_q;
-  logic        [      SumW-1:0]                  diff2_q;
-  logic signed [       DtW-1:0]                  dt2_q;
+  logic                         valid2_q;
+  carry_t                       carry2_q;
+  logic                         same2_q;
+  logic        [     ViewW-1:0] view2_q;
+  logic        [      SumW-1:0] diff2_q;
+  logic signed [       DtW-1:0] dt2_q;
 
   // radial, ring and tof sum registers
-  logic                                          valid3_q;
-  carry_t                                        carry3_q;
-  logic                                          same3_q;
-  logic        [     ViewW-1:0]                  view3_q;
-  logic signed [RadialRawW-1:0]                  radial3_q;
-  logic        [SpanIndexW-1:0]                  span_index3_q;
-  logic        [       RingW:0]                  ring_sum3_q;
-  logic signed [   TofSumW-1:0]                  tof_sum3_q;
+  logic                         valid3_q;
+  carry_t                       carry3_q;
+  logic                         same3_q;
+  logic        [     ViewW-1:0] view3_q;
+  logic signed [RadialRawW-1:0] radial3_q;
+  logic        [SpanIndexW-1:0] span_index3_q;
+  logic        [       RingW:0] ring_sum3_q;
+  logic signed [   TofSumW-1:0] tof_sum3_q;
 
   // range check and span registers
-  logic                                          valid4_q;
-  carry_t                                        carry4_q;
-  logic        [     ViewW-1:0]                  view4_q;
-  logic        [   RadialW-1:0]                  radial4_q;
-  logic                                          radial_bad4_q;
-  logic                                          span_bad4_q;
-  logic        [  SegmentW-1:0]                  segment4_q;
-  logic        [    PlaneW-1:0]                  plane_base4_q;
-  logic        [       RingW:0]                  ring_sum4_q;
-  logic        [   TofSumW-2:0]                  tof_offset4_q;
+  logic                         valid4_q;
+  carry_t                       carry4_q;
+  logic        [     ViewW-1:0] view4_q;
+  logic        [   RadialW-1:0] radial4_q;
+  logic                         radial_bad4_q;
+  logic                         span_bad4_q;
+  logic        [  SegmentW-1:0] segment4_q;
+  logic        [    PlaneW-1:0] plane_base4_q;
+  logic        [       RingW:0] ring_sum4_q;
+  logic        [   TofSumW-2:0] tof_offset4_q;
 
   // partial product registers
-  logic                                          valid5_q;
-  carry_t                                        carry5_q;
-  logic        [     ViewW-1:0]                  view5_q;
-  logic        [   RadialW-1:0]                  radial5_q;
-  logic                                          radial_bad5_q;
-  logic                                          span_bad5_q;
-  logic        [  SegmentW-1:0]                  segment5_q;
-  logic        [    PlaneW-1:0]                  plane5_q;
-  logic        [  PartialW-1:0]                  product_low5_q;
-  logic        [  PartialW-1:0]                  product_high5_q;
-  logic        [      TofW-1:0]                  tof_limit5_q;
+  logic                         valid5_q;
+  carry_t                       carry5_q;
+  logic        [     ViewW-1:0] view5_q;
+  logic        [   RadialW-1:0] radial5_q;
+  logic                         radial_bad5_q;
+  logic                         span_bad5_q;
+  logic        [  SegmentW-1:0] segment5_q;
+  logic        [    PlaneW-1:0] plane5_q;
+  logic        [  PartialW-1:0] product_low5_q;
+  logic        [  PartialW-1:0] product_high5_q;
+  logic        [      TofW-1:0] tof_limit5_q;
 
   // product sum registers
-  logic                                          valid6_q;
-  carry_t                                        carry6_q;
-  logic        [     ViewW-1:0]                  view6_q;
-  logic        [   RadialW-1:0]                  radial6_q;
-  logic                                          radial_bad6_q;
-  logic                                          span_bad6_q;
-  logic        [  SegmentW-1:0]                  segment6_q;
-  logic        [    PlaneW-1:0]                  plane6_q;
-  logic        [   TofRawW-1:0]                  tof_raw6_q;
-  logic        [      TofW-1:0]                  tof_limit6_q;
-
-  // span table, two banks indexed by ring difference plus 63
-  span_entry_t [           1:0][SpanEntries-1:0] span_q;
-  logic                                          span_write;
-
-  function automatic logic [ApbDataW-1:0] span_word(input span_entry_t entry);
-    logic [ApbDataW-1:0] word;
-    word = '0;
-    word[SpanValidBit] = entry.valid;
-    word[SpanSegmentLsb+:SegmentW] = entry.segment;
-    word[PlaneW-1:0] = entry.plane_base;
-    return word;
-  endfunction
-
-  function automatic span_entry_t span_entry(input logic [ApbDataW-1:0] word);
-    span_entry_t entry;
-    entry.valid = word[SpanValidBit];
-    entry.segment = word[SpanSegmentLsb+:SegmentW];
-    entry.plane_base = word[PlaneW-1:0];
-    return entry;
-  endfunction
-
-  assign span_write = table_bus_i.write && table_bus_i.target == BankTableSpan;
-
-  // A bus write wins over the copy for its own entry, so that a write accepted in the cycle of the
-  // copy is kept.
-  for (genvar bank = 0; bank < 2; bank++) begin : g_span_bank
-    for (genvar entry = 0; entry < SpanEntries; entry++) begin : g_span_entry
-      logic written;
-      logic copied;
-
-      assign written = span_write && table_bus_i.bank == 1'(bank) &&
-          table_bus_i.index == TableWordW'(entry);
-      assign copied = table_copy_i.valid && table_copy_i.source != 1'(bank);
-
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          span_q[bank][entry] <= '{valid: 1'b1, segment: '0, plane_base: '0};
-        end else if (written) begin
-          span_q[bank][entry] <= span_entry(
-              strobe_merge(span_word(span_q[bank][entry]), table_bus_i.data, table_bus_i.strb));
-        end else if (copied) begin
-          span_q[bank][entry] <= span_q[1-bank][entry];
-        end
-      end
-    end
-  end
-
-  assign span_read_o = (table_bus_i.index < TableWordW'(SpanEntries)) ? span_word(
-      span_q[table_bus_i.bank][table_bus_i.index]
-  ) : '0;
+  logic                         valid6_q;
+  carry_t                       carry6_q;
+  logic        [     ViewW-1:0] view6_q;
+  logic        [   RadialW-1:0] radial6_q;
+  logic                         radial_bad6_q;
+  logic                         span_bad6_q;
+  logic        [  SegmentW-1:0] segment6_q;
+  logic        [    PlaneW-1:0] plane6_q;
+  logic        [   TofRawW-1:0] tof_raw6_q;
+  logic        [      TofW-1:0] tof_limit6_q;
 
   assign accept = in_valid_i && in_ready_o;
 
@@ -290,7 +239,19 @@ module fc_lor
   span_entry_t                   span3;
 
   assign radial_half3 = bank_i[carry3_q.epoch].radial_half;
-  assign span3 = span_q[carry3_q.epoch][span_index3_q];
+
+  fc_lor_span #(
+      .Entries(SpanTableEntries)
+  ) u_span (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .lookup_bank_i (carry3_q.epoch),
+      .lookup_index_i(span_index3_q),
+      .lookup_o      (span3),
+      .table_bus_i   (table_bus_i),
+      .table_copy_i  (table_copy_i),
+      .table_read_o  (span_read_o)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -517,6 +478,5 @@ module fc_lor
   `FC_ASSERT(lor_tof_range, push_list && is_event6 |-> result.tof <= tof_limit6_q)
   `FC_ASSERT_KNOWN(lor_list_valid, list_valid_o)
   `FC_ASSERT_KNOWN(lor_hist_valid, hist_valid_o)
-  `FC_ASSERT(lor_span_write_entry, span_write |-> table_bus_i.index < TableWordW'(SpanEntries))
 
 endmodule

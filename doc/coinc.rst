@@ -42,11 +42,14 @@ per cycle.
      - ``fc_coinc``
      - joins the two event streams and the close token, output skid buffer
 
-The internal item between the former and the engines is ``group_t`` (package ``fc_coinc_pkg``). It
-carries the opener's epoch, policy, time and crystal, the member count, the history sequence number
-of its last member, up to 16 prompt members and up to 16 delayed members. A member is stored as its crystal and a 10-bit time offset from the start
-of its window, so every ``dt`` is a 10-bit subtract and no engine needs a 48-bit time. The same
-item type also carries the switch and close items between groups.
+The internal item between the former and the engines is ``group_t``. It carries the opener's
+epoch, policy, time and crystal, the member count, the history sequence number of its last member,
+up to ``GroupMax`` prompt members and up to ``GroupMax`` delayed members. A member is stored as its
+crystal and a 10-bit time offset from the start of its window, so every ``dt`` is a 10-bit
+subtract and no engine needs a 48-bit time. The same item type also carries the switch and close
+items between groups. ``fc_coinc`` declares the type for its own ``GroupMax`` with the macro
+``FC_COINC_GROUP_T`` and passes it to its units as a type parameter, whose default is the type at
+16 members in ``fc_coinc_pkg``.
 
 Ports
 -----

@@ -136,8 +136,9 @@ Build parameters
      - history, delayed engine and second FOV lane present
    * - ``GroupMax``
      - 16
-     - members kept in each prompt and each delayed window. A take-all group or delayed window of
-       more singles is counted as over the limit and gives no event.
+     - members kept in each prompt and each delayed window (a power of two from 2 to 16). A
+       take-all group or delayed window of more singles is counted as over the limit and gives no
+       event.
    * - ``HistDepth``
      - 512
      - singles in the history ring (128, 256 or 512). A delayed window is lost when its start lies

@@ -109,7 +109,8 @@ Build parameters
      - entries of the histogram write queue
    * - ``CoincGroupMax``
      - 16
-     - singles kept in each prompt and delayed window, the take-all limit of counters 10 and 11
+     - singles kept in each prompt and delayed window (a power of two from 2 to 16), the take-all
+       limit of counters 10 and 11
    * - ``CoincHistDepth``
      - 512
      - singles in the sorter's history ring (128, 256 or 512). The loss limit of counter 12 is

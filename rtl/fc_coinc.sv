@@ -417,7 +417,7 @@ module fc_coinc
     end
   end
 
-  `FC_ASSERT_INIT(coinc_group_max, GroupMax >= 2)
+  `FC_ASSERT_INIT(coinc_group_max, GroupMax >= 2 && (GroupMax & (GroupMax - 1)) == 0)
   `FC_ASSERT(out_epoch_order, out_valid_o && out_epoch_valid_q |-> out_o.epoch == out_epoch_q)
   `FC_ASSERT_HANDSHAKE(coinc_out, out_valid_o, out_ready_i, out_o)
   `FC_ASSERT(coinc_in_stable, in_valid_i && !in_ready_o && running_q |=> in_valid_i)

@@ -39,6 +39,7 @@ module fc_dig_channel
   localparam int unsigned BackW = 3;
   localparam int unsigned WmarkBack = 4;
   localparam int unsigned CountW = 2;
+  localparam int unsigned TailFloorAge = PeakSamples - 1;
 
   typedef logic signed [LevelW-1:0] level_t;
 
@@ -75,6 +76,10 @@ module fc_dig_channel
   logic                                on_tail;
   logic                                armed_q;
   logic                                below;
+  logic         [       PulseAgeW-1:0] tail_start;
+  signal_t                             low_q;
+  logic signed  [            LevelW:0] tail_rise;
+  logic                                tail_edge;
   logic         [          BelowW-1:0] below_count;
   logic         [          BelowW-1:0] below_q;
   logic                                active;
@@ -128,6 +133,11 @@ module fc_dig_channel
   cfd_t         [   LookbackDepth-1:0] window_before;
   cfd_t         [   LookbackDepth-1:0] window_after;
   logic         [           BackW-1:0] hit_offset;
+  cfd_t                                arm_level;
+  cycle_t                              since_found;
+  logic         [   LookbackDepth-1:0] slot_open;
+  logic         [   LookbackDepth-1:0] slot_armed;
+  logic                                search_armed_q;
   time_t                               hit_time;
   time_t                               bound_time;
 
@@ -185,6 +195,13 @@ module fc_dig_channel
   assign edge_seen = active && !rising_q && (climb >= pileup_limit);
   assign on_tail = level_t'(signal_q[TailLookback-1]) >= rearm_level;
 
+  // tail edge, a rise above the lowest sample since the later of the gate end and the peak
+  assign tail_start = (gate_end > PulseAgeW'(TailFloorAge)) ? gate_end : PulseAgeW'(TailFloorAge);
+  assign tail_rise = (LevelW + 1)'(signal) - (LevelW + 1)'(low_q);
+  assign tail_edge = ongoing && !armed_q && (age > tail_start) && (tail_rise >= $signed(
+      {3'b0, chan_cfg_i.threshold}
+  ));
+
   // pulse rules in order: expiry, start, gate edge, tail edge
   assign gate_end = PulseAgeW'(pulse_cfg_i.gate) - PulseAgeW'(pulse_cfg_i.pre) - PulseAgeW'(1);
   assign in_pulse = state_q != ChanIdle;
@@ -193,7 +210,8 @@ module fc_dig_channel
   assign ongoing = active && in_pulse && !expire;
   assign in_gate = state_q == ChanGate;
   assign first_start = active && !ongoing && (fire || (edge_seen && !armed_q));
-  assign second_start = ongoing && !in_gate && (fire || (edge_seen && (age > PulseAgeW'(PileupBlank))));
+  assign second_start = ongoing && !in_gate &&
+      (fire || tail_edge || (edge_seen && (age > PulseAgeW'(PileupBlank))));
   assign loss = ongoing && in_gate && (edge_seen || fire) && (age > PulseAgeW'(PileupBlank));
   assign start = first_start || second_start;
   assign finish = active && in_pulse && (expire || second_start);
@@ -249,6 +267,7 @@ module fc_dig_channel
       armed_q <= 1'b1;
       below_q <= '0;
       peak_q <= '0;
+      low_q <= '0;
       state_q <= ChanIdle;
       age_q <= '0;
       flag_q <= 1'b0;
@@ -265,6 +284,9 @@ module fc_dig_channel
       below_q <= below_count;
       if (in_pulse && age < PulseAgeW'(PeakSamples)) begin
         peak_q <= (signal > peak_base) ? signal : peak_base;
+      end
+      if (in_pulse && (age == tail_start || (age > tail_start && signal < low_q))) begin
+        low_q <= signal;
       end
       if (!active) begin
         armed_q <= 1'b1;
@@ -372,19 +394,34 @@ module fc_dig_channel
     end
   end
 
+  // A pulse started by a second edge opens its window after the crossing of the pulse it ends,
+  // which is still in found_q in this cycle, and the search arms once c reaches -CFD_ARM.
+  assign arm_level   = -CfdW'($signed({1'b0, pulse_cfg_i.cfd_arm}));
+  assign since_found = cycle_i - found_time_q[TimeW-1:CycleShift];
+
+  always_comb begin
+    for (int slot = 0; slot <= int'(CfdLookback); slot++) begin
+      slot_open[slot]  = !found_q || (since_found > cycle_t'(32'(CfdLookback + 1 - slot)));
+      slot_armed[slot] = slot_open[slot] && (window_before[slot] <= arm_level);
+      if (slot > 0) begin
+        slot_armed[slot] = slot_armed[slot] || slot_armed[slot-1];
+      end
+    end
+  end
+
   // first crossing of a new pulse or of the one in its gate
   always_comb begin
     hit = 1'b0;
     hit_slot = '0;
     if (start_q) begin
       for (int slot = int'(CfdLookback); slot >= 0; slot--) begin
-        if (rise_window[slot]) begin
+        if (rise_window[slot] && slot_open[slot] && slot_armed[slot]) begin
           hit = 1'b1;
           hit_slot = BackW'(slot);
         end
       end
     end else begin
-      hit = search_q && gate_q && rise;
+      hit = search_q && gate_q && rise && (search_armed_q || (cfd_q[0] <= arm_level));
     end
   end
 
@@ -392,7 +429,7 @@ module fc_dig_channel
   assign shape_sum = ShapeW'(energy_q) <<< 4;
   assign shape_product = $signed({1'b0, shape_ratio_q}) * ShapeW'(peak_q);
   assign shape_bound = shape_product + ShapeW'($signed({1'b0, shape_margin_q, 4'b0}));
-  assign shape_hit = (shape_ratio_q != '0) && (shape_sum > shape_bound);
+  assign shape_hit = (shape_ratio_q != '0) && !saturated_q && (shape_sum > shape_bound);
   assign finish_flag = finish_flag_q || shape_hit;
 
   // record of a finished pulse
@@ -416,6 +453,7 @@ module fc_dig_channel
       cfd_q <= '0;
       rise_q <= '0;
       search_q <= 1'b0;
+      search_armed_q <= 1'b0;
       found_q <= 1'b0;
       before_q <= '0;
       after_q <= '0;
@@ -430,11 +468,13 @@ module fc_dig_channel
         found_q  <= 1'b0;
       end else if (start_q) begin
         search_q <= !hit;
+        search_armed_q <= slot_armed[CfdLookback];
         found_q <= hit;
         energy_q <= pre_sum;
         saturated_q <= pre_saturated;
       end else if (gate_q) begin
         energy_q <= energy_q + EnergySumW'(signal_q[0]);
+        search_armed_q <= search_armed_q || (cfd_q[0] <= arm_level);
         saturated_q <= saturated_q || full_scale_q[0];
         if (hit) begin
           search_q <= 1'b0;
@@ -551,6 +591,9 @@ module fc_dig_channel
   `FC_COVER(cov_trigger_after_gate, second_start && fire)
   `FC_COVER(cov_pileup_after_inspect, first_start && !armed_q && edge_seen)
   `FC_COVER(cov_start_on_tail, first_start && on_tail)
+  `FC_COVER(cov_tail_edge, second_start && tail_edge && !fire && !edge_seen)
+  `FC_COVER(cov_window_after_crossing, start_q && found_q && !slot_open[0])
+  `FC_COVER(cov_crossing_unarmed, start_q && |(rise_window & slot_open & ~slot_armed))
   `FC_COVER(cov_shape_flag, finish_q && !finish_flag_q && shape_hit)
   `FC_COVER(cov_rearm_held,
             active && !armed_q && below && !fire && below_count <= BelowW'(pulse_cfg_i.rearm_hold))

@@ -175,6 +175,7 @@ module fc_dig_csr
   logic           [         CfdDelayW-1:0]            cfd_delay_q;
   logic           [      CfdFractionW-1:0]            cfd_fraction_q;
   logic           [      PileupDelayW-1:0]            pileup_delay_q;
+  logic           [           CfdArmW-1:0]            cfd_arm_q;
   logic           [             GateW-1:0]            gate_q;
   logic           [              PreW-1:0]            pre_q;
   logic           [          InspectW-1:0]            inspect_q;
@@ -266,7 +267,7 @@ module fc_dig_csr
       RegTimeNowHi: decode_data = 32'(time_now_hi_q);
       RegCascadeSkew: decode_data = 32'(cascade_skew_q);
       RegHeartbeat: decode_data = 32'(heartbeat_q);
-      RegCfd: decode_data = {22'b0, pileup_delay_q, cfd_fraction_q, cfd_delay_q};
+      RegCfd: decode_data = {4'b0, cfd_arm_q, 6'b0, pileup_delay_q, cfd_fraction_q, cfd_delay_q};
       RegPulse: decode_data = {9'b0, inspect_q, 5'b0, pre_q, 2'b0, gate_q};
       RegHysteresis: decode_data = {14'b0, rearm_hold_q, 4'b0, hysteresis_q};
       RegPileup: decode_data = {15'b0, pileup_reject_q, 4'b0, pileup_threshold_q};
@@ -408,6 +409,7 @@ module fc_dig_csr
       cfd_delay_q <= CfdDelayReset;
       cfd_fraction_q <= CfdFractionReset;
       pileup_delay_q <= PileupDelayReset;
+      cfd_arm_q <= '0;
       gate_q <= GateReset;
       pre_q <= PreReset;
       inspect_q <= InspectReset;
@@ -428,7 +430,10 @@ module fc_dig_csr
         RegTimeOffset: time_offset_q <= written_q;
         RegCascadeSkew: cascade_skew_q <= written_q[CascadeSkewW-1:0];
         RegHeartbeat: heartbeat_q <= written_q[HeartbeatIntervalW-1:0];
-        RegCfd: {pileup_delay_q, cfd_fraction_q, cfd_delay_q} <= written_q[9:0];
+        RegCfd: begin
+          {pileup_delay_q, cfd_fraction_q, cfd_delay_q} <= written_q[9:0];
+          cfd_arm_q <= written_q[27:16];
+        end
         RegPulse: begin
           gate_q <= written_q[5:0];
           pre_q <= written_q[10:8];
@@ -616,6 +621,7 @@ module fc_dig_csr
     cfg_o.pulse.rearm_hold = rearm_hold_q;
     cfg_o.pulse.shape_ratio = shape_ratio_q;
     cfg_o.pulse.shape_margin = shape_margin_q;
+    cfg_o.pulse.cfd_arm = cfd_arm_q;
     for (int unsigned index = 0; index < Channels; index++) begin
       chan_cfg_o[index].enable = chan_enable_q[index];
       chan_cfg_o[index].threshold = threshold_q[index];
@@ -640,8 +646,8 @@ module fc_dig_csr
   // settings that move times hold while enabled
   `FC_ASSERT(offset_held_enabled, $past(enable_q) && enable_q |-> $stable(time_offset_q))
   `FC_ASSERT(pulse_held_enabled, $past(enable_q) && enable_q |-> $stable
-                                 ({cfd_delay_q, cfd_fraction_q, pileup_delay_q, gate_q, pre_q,
-                                   inspect_q}))
+                                 ({cfd_delay_q, cfd_fraction_q, pileup_delay_q, cfd_arm_q, gate_q,
+                                   pre_q, inspect_q}))
   `FC_ASSERT(pulse_ordered, GateW'(pre_q) < gate_q && InspectW'(gate_q) <= inspect_q)
   `FC_ASSERT(heartbeat_in_range, heartbeat_q != '0 && 32'(heartbeat_q) <= MaxHeartbeatInterval)
   `FC_ASSERT(snapshot_when_idle, snapshot |-> !snapshot_busy)

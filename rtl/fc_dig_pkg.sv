@@ -37,6 +37,7 @@ package fc_dig_pkg;
   localparam int unsigned RearmHoldW = 2;
   localparam int unsigned ShapeRatioW = 9;
   localparam int unsigned ShapeMarginW = 16;
+  localparam int unsigned CfdArmW = 12;
 
   // pulse window rules, in samples from the trigger
   localparam int unsigned CfdLookback = 3;
@@ -91,6 +92,7 @@ package fc_dig_pkg;
     logic [RearmHoldW-1:0]     rearm_hold;
     logic [ShapeRatioW-1:0]    shape_ratio;
     logic [ShapeMarginW-1:0]   shape_margin;
+    logic [CfdArmW-1:0]        cfd_arm;
   } pulse_cfg_t;
 
   typedef struct packed {

@@ -600,9 +600,11 @@ unit testbench.
        without noise. A large D then moves such singles more than 40 ns before the pulse, which is
        where the pairs that seemed to leave no single at D of 6 to 8 had gone.
      - serious
-     - Open. The crossing search needs a rule that ignores sign changes of c within the baseline
-       noise, for example that c must first fall below a negative level.
-     - none yet, the timing target uses noise-free pulses
+     - The crossing search arms only once c has reached the programmable level -``CFD_ARM`` in
+       the window. The reset value 0 keeps the old search, and 128 is recommended. In the model
+       sweep at F of 8 the share of isolated singles more than 1 ns from the true time falls from
+       62 to 77 % to below 1 % at every D, and every pulse keeps its crossing.
+     - ``timing_noisy``, ``make pileup-sweep``
    * - DG23
      - A crossing window reaches back into the old time base after a time load. A load is applied
        by the ``sync_i`` of cycle k and ``ENABLE`` is set in cycle k + 1, which the plan allows. A
@@ -656,7 +658,7 @@ unit testbench.
        rule 4. A tail that only decays does not rise above its own minimum, and the rate at which
        its photoelectron noise does so must be measured with the pile-up sweep before the rule is
        taken.
-     - ``pileup_tail_small``
+     - ``pileup_tail_small``, ``make pileup-sweep`` (separations of 30 to 41 samples)
    * - DG27
      - A pulse started by rule 4 can take the crossing of the pulse it ends. Its window starts at
        n - 3, and with a short gate the first pulse's crossing m1 can lie at n - 3 or later. With

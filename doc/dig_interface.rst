@@ -118,7 +118,9 @@ cycle that ends with the third rising edge after ``rst_ni`` rises therefore has 
 
 The time of the sample taken in cycle k is the counter value during cycle k. A single's time is
 built from the time of one sample, the signed ``TIME_OFFSET`` and the fine-time table, as given in
-:doc:`dig_processing`. ``TIME_OFFSET`` covers the latency of the ADC and shaper.
+:doc:`dig_processing`. ``TIME_OFFSET`` covers the latency of the ADC and shaper. A channel counts
+the times of earlier samples back from the sample it is processing, so a pulse whose window reaches
+back across a load is timed in the new base.
 
 Software writes ``TIME_LOAD`` and arms a load by writing 1 to ``TIME_ARM``. A load is armed from the
 cycle after the write completes until the next ``sync_i``. When ``sync_i`` is high in cycle k with a
@@ -231,7 +233,9 @@ kind (single, heartbeat or reserved), and the first rule that applies decides it
 #. A single's 37-bit difference ``d = (time_low - P[36:0]) mod 2^37`` is read as a signed number. A
    negative d is dropped and counted as backward. Otherwise the single's time is ``P + d`` and P
    takes that time.
-#. A single whose time is below the late floor L is dropped and counted as late.
+#. A single whose time is below the late floor L is dropped and counted as late. So is a single at
+   the time of the last single the merge has released, or of the last single written to the FIFO,
+   whose crystal index is lower than that single's.
 #. Any other single is written to the FIFO.
 
 The upstream term U is what the merge and the heartbeat use in place of the upstream digitizer's
@@ -242,10 +246,18 @@ later of P and A. While both are invalid, U is unknown and the merge waits. A de
 upstream digitizer therefore holds the link for at most S of module time after the input becomes
 active, and afterward the digitizer runs with U trailing module time by S.
 
-The late floor L is the latest of A, the time of the last single the merge has released and the time
-of the last heartbeat the link has presented. A single below L could no longer be sent in order.
-Only singles and heartbeats since ``ENABLE`` last rose count, because the link starts a new
-reference at that rise and times may then have moved either way.
+The late floor L is the latest of A, the time of the last single the merge has released, the time
+of the last heartbeat the link has presented and the time of the last single written to the FIFO. A
+single below L could no longer be sent in order, and neither could one of equal time and lower
+index, because singles of equal time leave in index order. The last term matters after the input is
+disabled and enabled again with singles still in the FIFO, because P then starts again from the
+first new heartbeat, which may be below them.
+
+The link starts a new reference at a rise of ``ENABLE``, and times may then have moved either way,
+so the rise clears the last three terms of L. The clear waits until every single that was written
+to the FIFO or released by the merge before the rise has been sent on the link. Until then the
+terms are kept and go on rising, so an upstream single below one that still waits is dropped as
+late rather than sent after it.
 While the upstream digitizer keeps up, L stays below its singles. L can only be predicted exactly
 from the ports while the output buffer is empty, and tests that aim at the late rule place the
 upstream singles well clear of it.
@@ -384,8 +396,9 @@ value that it would leave.
      - ``CFD``
      - RW
      - 0x182
-     - 3:0 delay D (1 to 8), 7:4 fraction F (1 to 15), 9:8 pile-up delay E (1 or 2). Refused while
-       ``ENABLE`` is set or with a field out of range.
+     - 3:0 delay D (1 to 8), 7:4 fraction F (1 to 15), 9:8 pile-up delay E (1 or 2), 27:16
+       ``CFD_ARM``, the arming level of the crossing search. Refused while ``ENABLE`` is set or
+       with a field out of range.
    * - 0x044
      - ``PULSE``
      - RW

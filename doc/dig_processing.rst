@@ -18,6 +18,14 @@ Every channel processes every sample. A channel is active for sample n when ``EN
 channel enable apply to sample n. Only an active channel starts pulses. After reset the delay lines
 hold zeros, as if every earlier sample had s = 0, c = 0 and p below any threshold.
 
+A channel keeps no time of its own. While it processes sample n, it counts every time it uses back
+from the time of that sample, so the time of an earlier sample j is
+
+   T(j) = T(n) - 256 (n - j), modulo 2^48,
+
+whatever the counter held in cycle j. A crossing that lies before a time load therefore gets a time
+just below ``TIME_LOAD``, in the new base, as do the channel's watermark and its pulses in progress.
+
 Baseline
 ~~~~~~~~
 
@@ -71,7 +79,10 @@ The constant-fraction signal is the 18-bit signed
 
    c[n] = 16 s[n - D] - F s[n]
 
-with D and F from ``CFD``. The pile-up differentiator is the 14-bit signed p[n] = s[n] - s[n - E].
+with D and F from ``CFD``. A pulse drives c well below zero on its rise, before its own crossing,
+while the baseline noise moves c by a few tens of counts either way. The arming level
+``CFD_ARM`` (A, unsigned) is the depth that c must reach before a rise through zero is taken as a
+crossing (see Completion). The pile-up differentiator is the 14-bit signed p[n] = s[n] - s[n - E].
 It has its own short delay E, because with the CFD delay it would stay high for D samples after
 every edge and hide a second pulse.
 
@@ -111,14 +122,30 @@ a time. For each sample n at which the channel is active, the rules below apply 
    firing at n, with n - t > 2, is flagged, and the edge is counted as a pile-up loss. The second
    pulse makes no record.
 #. A pulse in progress with n > g (after its gate) is flagged and completes at n if the trigger fires
-   at n or a pile-up edge is at n with n - t > 2. A new pulse, also flagged, starts at t = n.
+   at n, or if a pile-up edge or a tail edge is at n, with n - t > 2. A new pulse, also flagged,
+   starts at t = n.
+
+A tail edge is at sample n when a pulse is in progress, n > g, the channel is disarmed at sample n
+and
+
+   s[n] - s_low[n] >= ``THRESHOLD``,
+
+where s_low[n] is the lowest s of the samples g to n - 1 (a 13-bit signed value). A tail that only
+decays stays near its own minimum, but a second pulse too small to raise p by ``PILEUP`` still lifts
+s by its amplitude. Without this edge such a pulse, which cannot fire the disarmed trigger, would leave
+neither a record nor a count.
 
 Pile-up edges and triggers in the two samples after the trigger are ignored, because they belong
 to the pulse's own rise. A trigger inside the gate, which needs the first pulse to have fallen below
-the re-arm level, counts like a pile-up edge and does not start a pulse. After the gate the trigger is often
-still disarmed by the first pulse's tail, and rule 4 then lets the pile-up edge start the second
-pulse's own record, with its own window and gate. A pulse that starts I + 3 or more samples after
-the first one's trigger is not flagged by these rules, though it may sit on the tail (rule 2).
+the re-arm level, counts like a pile-up edge and does not start a pulse. After the gate the trigger
+is often still disarmed by the first pulse's tail, and rule 4 then lets the pile-up edge or the tail
+edge start the second pulse's own record, with its own window and gate. A pulse that starts I + 3 or
+more samples after the first one's trigger is not flagged by these rules, though it may sit on the
+tail (rule 2).
+
+The crossing window of a pulse starts at w = t - 3. For a pulse started by rule 4 it starts at the
+later of t - 3 and m1 + 1, where m1 is the crossing of the pulse that rule 4 completed, so the second
+pulse never takes the first one's crossing. If the completed pulse had no crossing, w = t - 3.
 
 .. list-table:: Second edge at sample t2 after a trigger at t
    :header-rows: 1
@@ -148,8 +175,10 @@ Shape check
 
 The edge rule cannot see a second pulse that arrives while the first is still near its peak,
 because the first pulse's differentiator then falls faster than the second one raises it. Such a
-pulse still adds its charge to the gate, so a pulse that completes by rule 1 without a flag is
-flagged when its energy sum is too large for its peak. With the energy sum S (see below), the peak
+pulse still adds its charge to the gate, so a pulse that completes by rule 1 without a flag, and is
+not saturated, is flagged when its energy sum is too large for its peak. A saturated pulse is left
+out because clipping lowers its peak far more than its sum. With the energy sum S (see below), the
+peak
 
    P = max(s[t], s[t + 1], s[t + 2], s[t + 3], s[t + 4]),
 
@@ -187,17 +216,29 @@ pulses through the photoelectron noise of their own decay.
      - 206 (12.875)
    * - ``SHAPE_MARGIN``
      - 1000
+   * - F
+     - 8, at any D
+   * - ``CFD_ARM``
+     - 128
 
 E of 2 spans the whole rise of the pulse in one difference, so the edge of a small second pulse is
 about twice as high as with E of 1 for little more noise.
+
+The baseline noise of s (about 1.5 counts RMS) gives c a noise of about 27 counts RMS at F of 8.
+``CFD_ARM`` of 128 lies more than four times that below zero. On its rise a pulse of the reference
+shape at twice the threshold takes c to about -240 at D of 1 and below -640 at D of 2 or more, at
+any sample phase. At D of 1 a pulse within about 10 % of the threshold does not reach the level and
+counts as a trigger without a crossing. With A of 0, c changes sign on the baseline noise in the
+samples before the pulse, and most singles are then timed one or two samples early.
 
 Completion
 ~~~~~~~~~~
 
 When a pulse completes, the channel finds its crossing, its energy and its saturation.
 
-* The crossing is the first sample m in the window t - 3 <= m <= g with c[m - 1] <= 0 < c[m]. The
-  fraction derived from it is therefore always below one.
+* The crossing is the first sample m in the window w <= m <= g with c[m - 1] <= 0 < c[m] and
+  c[j] <= -A for some j with w - 1 <= j <= m - 1. The fraction derived from it is therefore always
+  below one. With A = 0 the second condition always holds.
 * The energy sum S is the signed sum of s[j] over the gate, t - R <= j <= g.
 * The pulse is saturated, and counted once, if some x[j] of its gate is 4095.
 
@@ -211,8 +252,7 @@ flagged. In reject mode it is then dropped. Any other record enters the channel'
 is dropped and counted as a queue loss if both entries are taken. A record leaves the queue, and is
 counted as sent, when the collect tree takes it.
 
-Two records of one channel can leave the queue out of time order, because the second pulse's window
-starts 3 samples before its trigger, which can lie before the first pulse's crossing.
+The records of one channel are in strict order of T(m - 1).
 
 Channel watermark
 ~~~~~~~~~~~~~~~~~
@@ -220,10 +260,10 @@ Channel watermark
 Beside its queue each channel offers a watermark, a lower bound on the time T(m - 1) of every record
 it can still offer. It is the minimum of the times of the records in the queue, T(m - 1) of a pulse
 in progress whose crossing has been found, and a bound for crossings still to come. When the rules
-have been applied up to sample n, a crossing still to come lies at sample n - 2 or later, because a
-trigger at sample n + 1 looks back 3 samples, so T(n - 3) bounds it. The channel uses T(n - 5),
-which leaves two cycles for its own pipeline. The watermark is always valid out of reset. It is not
-seen at the ports, and a lower watermark would only delay singles.
+have been applied up to sample n, a crossing still to come lies at sample n - 2 or later, because no
+window starts more than 3 samples before its trigger, so T(n - 3) bounds it. The channel uses
+T(n - 5), which leaves two cycles for its own pipeline. The watermark is always valid out of reset.
+It is not seen at the ports, and a lower watermark would only delay singles.
 
 Interpolation
 -------------

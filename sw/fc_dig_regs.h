@@ -56,6 +56,8 @@
 #define FC_DIG_CFD_FRACTION_MASK           0x000000f0u
 #define FC_DIG_CFD_PILEUP_DELAY_SHIFT      8
 #define FC_DIG_CFD_PILEUP_DELAY_MASK       0x00000300u
+#define FC_DIG_CFD_ARM_SHIFT               16
+#define FC_DIG_CFD_ARM_MASK                0x0fff0000u
 #define FC_DIG_CFD_RESET                   0x00000182u
 
 #define FC_DIG_PULSE                       0x044u

@@ -654,10 +654,10 @@ unit testbench.
        so it does not see this range.
      - serious
      - After the gate of a pulse in progress, while the trigger is disarmed, a rise of s by
-       ``THRESHOLD`` or more above its lowest value since the gate counts as a second edge under
-       rule 4. A tail that only decays does not rise above its own minimum, and the rate at which
-       its photoelectron noise does so must be measured with the pile-up sweep before the rule is
-       taken.
+       ``THRESHOLD`` or more above its lowest value since the later of the gate end and t + 4 is a
+       tail edge, which rule 4 takes like a pile-up edge. A tail that only decays does not rise
+       above its own minimum. In the model sweep the rule flags no more isolated pulses than
+       before.
      - ``pileup_tail_small``, ``make pileup-sweep`` (separations of 30 to 41 samples)
    * - DG27
      - A pulse started by rule 4 can take the crossing of the pulse it ends. Its window starts at

@@ -125,15 +125,17 @@ a time. For each sample n at which the channel is active, the rules below apply 
    at n, or if a pile-up edge or a tail edge is at n, with n - t > 2. A new pulse, also flagged,
    starts at t = n.
 
-A tail edge is at sample n when a pulse is in progress, n > g, the channel is disarmed at sample n
-and
+A tail edge is at sample n when a pulse is in progress, n > h with h the later of g and t + 4, the
+channel is disarmed at sample n and
 
    s[n] - s_low[n] >= ``THRESHOLD``,
 
-where s_low[n] is the lowest s of the samples g to n - 1 (a 13-bit signed value). A tail that only
+where s_low[n] is the lowest s of the samples h to n - 1 (a 13-bit signed value). A tail that only
 decays stays near its own minimum, but a second pulse too small to raise p by ``PILEUP`` still lifts
-s by its amplitude. Without this edge such a pulse, which cannot fire the disarmed trigger, would leave
-neither a record nor a count.
+s by its amplitude. Without this edge such a pulse, which cannot fire the disarmed trigger, would
+leave neither a record nor a count. The minimum starts no earlier than t + 4, where the shape check
+also takes a pulse to have peaked, because a gate that ends on the pulse's own rise would otherwise
+turn that rise into a tail edge.
 
 Pile-up edges and triggers in the two samples after the trigger are ignored, because they belong
 to the pulse's own rise. A trigger inside the gate, which needs the first pulse to have fallen below

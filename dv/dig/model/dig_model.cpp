@@ -37,21 +37,24 @@ void Channel::reset() {
   rising_ = false;
   level_ = 0;
   previous_p_ = 0;
+  lowest_ = 0;
   busy_ = false;
+  now_ = 0;
   counts.fill(0);
 }
 
-void Channel::start(uint64_t index, bool flagged, const Settings& settings) {
+void Channel::start(uint64_t index, uint64_t window_start, bool flagged, const Settings& settings) {
   busy_ = true;
   pulse_.trigger = index;
   pulse_.gate_end = index - settings.pre + settings.gate - 1;
+  pulse_.window_start = window_start;
   pulse_.flagged = flagged;
   pulse_.energy_shift = settings.energy_shift;
   pulse_.reject = settings.pileup_reject;
   counts[kTriggers]++;
 }
 
-void Channel::complete(std::vector<Record>& records) {
+uint64_t Channel::complete(std::vector<Record>& records) {
   busy_ = false;
   const Settings& settings = *settings_;
   uint64_t t = pulse_.trigger;
@@ -65,37 +68,42 @@ void Channel::complete(std::vector<Record>& records) {
   }
   if (saturated) counts[kSaturated]++;
 
-  // shape check
-  if (!pulse_.flagged && settings.shape_ratio != 0) {
+  // shape check, not on a clipped peak
+  if (!pulse_.flagged && !saturated && settings.shape_ratio != 0) {
     int64_t peak = signal(t);
     for (uint64_t j = t + 1; j <= t + 4; j++) peak = std::max<int64_t>(peak, signal(j));
     if (16 * sum > settings.shape_ratio * peak + 16 * int64_t{settings.shape_margin}) pulse_.flagged = true;
   }
 
-  for (uint64_t m = t - 3; m <= g; m++) {
-    if (!(cfd(m - 1) <= 0 && cfd(m) > 0)) continue;
+  // the search arms once c has reached the arming level inside the window
+  const int32_t arm_level = -static_cast<int32_t>(settings.cfd_arm);
+  bool search = false;
+  for (uint64_t m = pulse_.window_start; m <= g; m++) {
+    if (cfd(m - 1) <= arm_level) search = true;
+    if (!(search && cfd(m - 1) <= 0 && cfd(m) > 0)) continue;
     Record record;
     record.channel = index_;
-    record.sample_time = m - 1 < first_ ? 0 : time_[(m - 1) % kHistory];
+    record.sample_time = time_of(m - 1);
     record.cfd_before = cfd(m - 1);
     record.cfd_after = cfd(m);
     record.energy_sum = static_cast<int32_t>(sum);
     record.energy_shift = pulse_.energy_shift;
     record.pileup = pulse_.flagged;
-    record.trigger_time = t < first_ ? 0 : time_[t % kHistory];
+    record.trigger_time = time_of(t);
     if (pulse_.flagged) counts[kFlagged]++;
-    if (pulse_.flagged && pulse_.reject) return;
-    records.push_back(record);
-    return;
+    if (!(pulse_.flagged && pulse_.reject)) records.push_back(record);
+    return m;
   }
   // a second pulse in the window can remove the crossing
   counts[pulse_.flagged ? kPileupLoss : kNoCrossing]++;
+  return 0;
 }
 
 void Channel::step(unsigned sample, uint64_t time, bool active, const Settings& settings,
                    const ChannelSettings& channel, std::vector<Record>& records) {
   settings_ = &settings;
   const uint64_t n = next_++;
+  now_ = time;
   const int32_t threshold = static_cast<int32_t>(channel.threshold);
   const int32_t rearm = threshold - static_cast<int32_t>(settings.hysteresis);
 
@@ -118,7 +126,6 @@ void Channel::step(unsigned sample, uint64_t time, bool active, const Settings& 
   // delay lines
   signal_[n % kHistory] = s;
   raw_[n % kHistory] = static_cast<uint16_t>(sample);
-  time_[n % kHistory] = time;
   int32_t c = 16 * signal(n - settings.cfd_delay) - static_cast<int32_t>(settings.cfd_fraction) * s;
   cfd_[n % kHistory] = c;
   // pile-up edge: a rise of p by the threshold above its valley, which relaxes toward zero by an
@@ -140,6 +147,8 @@ void Channel::step(unsigned sample, uint64_t time, bool active, const Settings& 
   previous_p_ = p;
 
   bool fires = active && armed_before && s >= threshold;
+  // after the gate and the peak, a rise of s by the threshold above its lowest value since then
+  bool tail_edge = busy_ && n > tail_start() && !armed_before && s - lowest_ >= threshold;
 
   if (!active) {
     busy_ = false;
@@ -150,19 +159,20 @@ void Channel::step(unsigned sample, uint64_t time, bool active, const Settings& 
       in_progress = false;
     }
     if (!in_progress) {
-      if (fires || (edge && !armed_before)) start(n, signal(n - 4) >= rearm, settings);
+      if (fires || (edge && !armed_before)) start(n, n - 3, signal(n - 4) >= rearm, settings);
     } else if (n <= pulse_.gate_end) {
       // a re-trigger inside the gate is a second pulse as much as an edge is
       if ((edge || fires) && n - pulse_.trigger > 2) {
         pulse_.flagged = true;
         counts[kPileupLoss]++;
       }
-    } else if (fires || (edge && n - pulse_.trigger > 2)) {
+    } else if (fires || ((edge || tail_edge) && n - pulse_.trigger > 2)) {
       pulse_.flagged = true;
-      complete(records);
-      start(n, true, settings);
+      uint64_t crossing = complete(records);
+      start(n, crossing != 0 ? std::max(n - 3, crossing + 1) : n - 3, true, settings);
     }
   }
+  if (busy_ && n >= tail_start()) lowest_ = n == tail_start() ? s : std::min(lowest_, s);
 
   // re-arm
   below_ = s < rearm ? std::min(below_ + 1, kBelowLimit) : 0;

@@ -1,5 +1,6 @@
 #pragma once
 
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <deque>
@@ -29,6 +30,7 @@ struct Settings {
 
   unsigned cfd_delay = 2;
   unsigned cfd_fraction = 8;
+  unsigned cfd_arm = 0;
   unsigned pileup_delay = 1;
   unsigned hysteresis = 16;
   unsigned rearm_hold = 0;
@@ -130,6 +132,7 @@ class Channel {
   struct Pulse {
     uint64_t trigger = 0;
     uint64_t gate_end = 0;
+    uint64_t window_start = 0;
     bool flagged = false;
     unsigned energy_shift = 0;
     bool reject = false;
@@ -137,8 +140,11 @@ class Channel {
 
   int32_t signal(uint64_t index) const { return index < first_ ? 0 : signal_[index % kHistory]; }
   int32_t cfd(uint64_t index) const { return index < first_ ? 0 : cfd_[index % kHistory]; }
-  void start(uint64_t index, bool flagged, const Settings& settings);
-  void complete(std::vector<Record>& records);
+  void start(uint64_t index, uint64_t window_start, bool flagged, const Settings& settings);
+  // returns the crossing sample, or 0 without one
+  uint64_t complete(std::vector<Record>& records);
+  uint64_t tail_start() const { return std::max(pulse_.gate_end, pulse_.trigger + 4); }
+  uint64_t time_of(uint64_t index) const { return (now_ - kCycleLsb * (next_ - 1 - index)) & kTimeMask; }
 
   int index_;
   uint64_t next_ = 0;
@@ -146,7 +152,7 @@ class Channel {
   std::array<int32_t, kHistory> signal_{};
   std::array<int32_t, kHistory> cfd_{};
   std::array<uint16_t, kHistory> raw_{};
-  std::array<uint64_t, kHistory> time_{};
+  uint64_t now_ = 0;
   uint32_t accumulator_ = 0;
   unsigned baseline_ = 0;
   bool armed_ = true;
@@ -155,6 +161,8 @@ class Channel {
   bool rising_ = false;
   int32_t level_ = 0;
   int32_t previous_p_ = 0;
+  // lowest s since the tail edge search started
+  int32_t lowest_ = 0;
   bool busy_ = false;
   Pulse pulse_;
   const Settings* settings_ = nullptr;

@@ -294,6 +294,91 @@ void test_saturation() {
   EXPECT_EQ(model.local.size(), 1);
 }
 
+// A ratio of one flags the unclipped pulse by its shape but not the clipped one. The fast fall
+// would make a pile-up edge at the default PILEUP.
+void test_shape_saturated() {
+  for (int top : {3894, 3895}) {
+    Model model = channel_model();
+    model.settings.shape_ratio = 16;
+    model.settings.pileup_threshold = 4000;
+    feed(model, with_pulse({1000, 3000, top, 3000, 2000, 1000, 300}));
+    EXPECT_EQ(model.units[0].counts[kSaturated], top == 3895 ? 1 : 0);
+    EXPECT_EQ(model.units[0].counts[kFlagged], top == 3895 ? 0 : 1);
+  }
+}
+
+// s of 4 at sample 17 makes c = -32, 0 and 64 at samples 17 to 19, a rise through zero on the
+// noise. Only A = 0 takes it. A = 128 waits for the pulse's own c of -800 at 20 and crosses at 23.
+void test_arming() {
+  for (unsigned arm : {0u, 128u}) {
+    Model model = channel_model();
+    model.settings.cfd_arm = arm;
+    std::vector<int> signal = with_pulse(kPulse);
+    signal[17] = 4;
+    feed(model, signal);
+    EXPECT_EQ(model.records.size(), 1);
+    if (!model.records.empty()) EXPECT_EQ(model.records[0].sample_time, kBase + 256 * (arm ? 22 : 18));
+  }
+}
+
+// The first pulse's tail holds a level of 55 above the re-arm level. A second pulse of 120 rises
+// from it in steps of 40, below PILEUP, and reaches 64 above the level at 56, after the gate end
+// at 49. The tail edge completes the first pulse and starts the second, whose c = -200, 120 at
+// samples 56 and 57 gives its crossing.
+void test_tail_edge() {
+  Model model = channel_model();
+  std::vector<int> signal = with_pulse({100, 300, 500, 440, 380, 320, 260, 200, 140, 80});
+  signal.resize(20 + 35, 55);
+  signal = join(signal, {95, 135, 175, 135, 95, 55, 30, 10});
+  feed(model, signal, 120);
+  EXPECT_EQ(model.units[0].counts[kTriggers], 2);
+  EXPECT_EQ(model.units[0].counts[kFlagged], 2);
+  EXPECT_EQ(model.units[0].counts[kPileupLoss], 0);
+  EXPECT_EQ(model.records.size(), 2);
+  if (model.records.size() == 2) {
+    EXPECT_EQ(model.records[0].sample_time, kBase + 256 * 22);
+    EXPECT_EQ(model.records[1].sample_time, kBase + 256 * 56);
+  }
+
+  // the level alone makes no edge
+  Model alone = channel_model();
+  signal.resize(20 + 35);
+  signal = join(signal, {55, 55, 55, 55, 30, 10});
+  feed(alone, signal, 120);
+  EXPECT_EQ(alone.units[0].counts[kTriggers], 1);
+  EXPECT_EQ(alone.units[0].counts[kFlagged], 0);
+}
+
+// With GATE 8 the first pulse's gate ends at 25 and its crossing is at 23. A second pulse makes an
+// edge at 26, and its window starts at 24, so it crosses at 28 rather than sharing 23.
+void test_window_after_crossing() {
+  Model model = channel_model();
+  model.settings.gate = 8;
+  model.settings.inspect = 32;
+  feed(model, with_pulse(join({100, 300, 500, 440, 380, 320, 720, 1100, 1400}, decay_from(1400))));
+  EXPECT_EQ(model.units[0].counts[kTriggers], 2);
+  EXPECT_EQ(model.records.size(), 2);
+  if (model.records.size() == 2) {
+    EXPECT_EQ(model.records[0].sample_time, kBase + 256 * 22);
+    EXPECT_EQ(model.records[1].sample_time, kBase + 256 * 27);
+  }
+}
+
+// A load between the crossing and the completion moves the record into the new base, counted back
+// from the sample at which the pulse completes.
+void test_count_back() {
+  constexpr uint64_t kLoad = uint64_t{1} << 40;
+  Model model = channel_model();
+  std::vector<int> signal = with_pulse(kPulse);
+  signal.resize(200, 0);
+  for (size_t i = 0; i < signal.size(); i++) {
+    uint64_t time = i < 31 ? kBase + 256 * i : kLoad + 256 * (i - 31);
+    model.cycle(time, {static_cast<uint16_t>(200 + signal[i])});
+  }
+  EXPECT_EQ(model.records.size(), 1);
+  if (!model.records.empty()) EXPECT_EQ(model.records[0].sample_time, kLoad - 256 * 9);
+}
+
 // k = 2 from a start of 200 toward a constant 204: B = 200, 201, 202, 202, 203
 void test_tracked_baseline() {
   Model model = channel_model();
@@ -325,6 +410,11 @@ int main() {
   test_reject();
   test_saturation();
   test_tracked_baseline();
+  test_shape_saturated();
+  test_arming();
+  test_tail_edge();
+  test_window_after_crossing();
+  test_count_back();
   if (failures) {
     std::printf("model self-test: %d failures\n", failures);
     return 1;

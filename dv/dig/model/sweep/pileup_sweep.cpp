@@ -11,8 +11,9 @@ namespace {
 
 constexpr int kChannels = 8;
 constexpr unsigned kThreshold = 64;
-constexpr unsigned kFraction = 8;
 constexpr uint64_t kStart = 100;
+// a single further than this from the true time of its pulse counts as mistimed (1 ns)
+constexpr int64_t kTimeTolerance = 64;
 
 struct Options {
   int pairs = 1000;
@@ -21,22 +22,43 @@ struct Options {
   unsigned ratio = 206;
   unsigned margin = 1000;
   unsigned rearm_hold = 3;
+  unsigned arm = 128;
   uint64_t seed = 1;
   std::vector<int> delays{1, 2, 3, 4, 5, 6, 7, 8};
+  std::vector<int> fractions{8};
   std::vector<int> pileup_delays{1, 2};
-  std::vector<int> separations{4, 5, 6, 8, 12, 64};
+  std::vector<int> separations{4, 5, 6, 8, 12, 30, 31, 32, 33, 34, 35, 36, 37, 38, 39, 40, 41, 64};
   std::vector<int> amplitudes{2, 4, 8};
 };
 
 struct Setting {
   unsigned delay;
+  unsigned fraction;
   unsigned pileup_delay;
+};
+
+// isolated singles against the true times of their pulses
+struct Timing {
+  uint64_t pulses = 0;
+  uint64_t singles = 0;
+  uint64_t mistimed = 0;
+  uint64_t early = 0;
+  uint64_t without_crossing = 0;
+  double share(uint64_t count) const {
+    return singles ? 100.0 * static_cast<double>(count) / static_cast<double>(singles) : 0.0;
+  }
+};
+
+struct Result {
+  pileup::Tally tally;
+  Timing timing;
 };
 
 dig::Model make_model(const sipm::Model& physics, const Options& options, const Setting& setting) {
   dig::Model model(kChannels);
   model.settings.cfd_delay = setting.delay;
-  model.settings.cfd_fraction = kFraction;
+  model.settings.cfd_fraction = setting.fraction;
+  model.settings.cfd_arm = options.arm;
   model.settings.pileup_delay = setting.pileup_delay;
   model.settings.pileup_threshold = options.pileup;
   model.settings.shape_ratio = options.ratio;
@@ -51,7 +73,7 @@ dig::Model make_model(const sipm::Model& physics, const Options& options, const 
 }
 
 // One SiPM stream feeds a model per setting, and every event is classified in each of them.
-std::vector<pileup::Tally> run(const Options& options, int count, uint64_t seed, int separation, int amplitude,
+std::vector<Result> run(const Options& options, int count, uint64_t seed, int separation, int amplitude,
                                const std::vector<Setting>& settings) {
   sipm::Model physics(kChannels, seed, sipm::Settings());
   std::vector<pileup::Event> events =
@@ -80,11 +102,13 @@ std::vector<pileup::Tally> run(const Options& options, int count, uint64_t seed,
     }
   }
 
-  std::vector<pileup::Tally> tallies(models.size());
+  std::vector<Result> results(models.size());
   for (size_t m = 0; m < models.size(); m++) {
+    Timing& timing = results[m].timing;
     std::vector<std::vector<pileup::Seen>> singles(kChannels);
     for (const dig::Single& single : models[m].local) singles[single.channel].push_back({single.time, single.pileup});
-    double crossing = physics.shape().cfd_crossing_ns(static_cast<int>(settings[m].delay), kFraction);
+    double crossing = physics.shape().cfd_crossing_ns(static_cast<int>(settings[m].delay),
+                                                      static_cast<int>(settings[m].fraction));
     for (size_t e = 0; e < events.size(); e++) {
       const pileup::Event& event = events[e];
       const dig::Channel& unit = models[m].units[event.channel];
@@ -93,10 +117,26 @@ std::vector<pileup::Tally> run(const Options& options, int count, uint64_t seed,
       uint64_t first = static_cast<uint64_t>(64.0 * (event.onset_ns + crossing));
       const dig::Settings& used = models[m].settings;
       uint64_t limit = pileup::first_limit(event, window, first, used.gate, used.pre);
-      tallies[m].add(pileup::classify(singles[event.channel], window, limit, after > losses[m][e]));
+      results[m].tally.add(pileup::classify(singles[event.channel], window, limit, after > losses[m][e]));
+      if (separation != 0) continue;
+
+      // the earliest single in the window is the pulse's own
+      timing.pulses++;
+      const pileup::Seen* own = nullptr;
+      for (const pileup::Seen& seen : singles[event.channel]) {
+        if (seen.time < window || seen.time >= window + 256 * pileup::kSpacing) continue;
+        if (!own || seen.time < own->time) own = &seen;
+      }
+      if (!own) continue;
+      timing.singles++;
+      int64_t error = static_cast<int64_t>(own->time) - static_cast<int64_t>(first);
+      timing.mistimed += error > kTimeTolerance || error < -kTimeTolerance;
+      timing.early += error < -6 * 64;
     }
+    for (const dig::Channel& unit : models[m].units)
+      timing.without_crossing += unit.counts[dig::kNoCrossing] + unit.counts[dig::kPileupLoss];
   }
-  return tallies;
+  return results;
 }
 
 std::vector<int> parse_list(const char* text) {
@@ -126,6 +166,10 @@ int main(int argc, char** argv) {
       options.ratio = static_cast<unsigned>(std::atoi(value));
     } else if (name == "--margin") {
       options.margin = static_cast<unsigned>(std::atoi(value));
+    } else if (name == "--arm") {
+      options.arm = static_cast<unsigned>(std::atoi(value));
+    } else if (name == "--fractions") {
+      options.fractions = parse_list(value);
     } else if (name == "--hold") {
       options.rearm_hold = static_cast<unsigned>(std::atoi(value));
     } else if (name == "--seed") {
@@ -150,29 +194,50 @@ int main(int argc, char** argv) {
 
   std::vector<Setting> settings;
   for (int e : options.pileup_delays)
-    for (int d : options.delays) settings.push_back(Setting{static_cast<unsigned>(d), static_cast<unsigned>(e)});
+    for (int f : options.fractions)
+      for (int d : options.delays)
+        settings.push_back(Setting{static_cast<unsigned>(d), static_cast<unsigned>(f), static_cast<unsigned>(e)});
 
-  std::vector<pileup::Tally> isolated = run(options, options.isolated, options.seed, 0, 0, settings);
-  std::printf("PILEUP %u, SHAPE_RATIO %u, SHAPE_MARGIN %u, REARM_HOLD %u, %d pairs a point, %d isolated pulses of the "
-              "source spectrum\n",
-              options.pileup, options.ratio, options.margin, options.rearm_hold, options.pairs, options.isolated);
-  std::printf("%2s %2s %7s %4s %9s %8s %7s %9s\n", "D", "E", "sep ns", "amp", "detected", "unflag", "silent",
+  std::vector<Result> isolated = run(options, options.isolated, options.seed, 0, 0, settings);
+  std::printf("PILEUP %u, SHAPE_RATIO %u, SHAPE_MARGIN %u, REARM_HOLD %u, CFD_ARM %u, %d pairs a point, %d isolated "
+              "pulses of the source spectrum\n",
+              options.pileup, options.ratio, options.margin, options.rearm_hold, options.arm, options.pairs,
+              options.isolated);
+
+  // timing of isolated pulses
+  std::printf("%2s %2s %2s %8s %8s %9s %9s %10s %9s\n", "D", "F", "E", "pulses", "singles", "off 1 ns", "early 6 ns",
+              "no crossing", "flagged");
+  int mistimed = 0;
+  for (size_t m = 0; m < settings.size(); m++) {
+    const Timing& timing = isolated[m].timing;
+    mistimed += timing.without_crossing != 0 || timing.singles != timing.pulses;
+    std::printf("%2u %2u %2u %8llu %8llu %8.2f%% %8.2f%% %10llu %8.2f%%\n", settings[m].delay, settings[m].fraction,
+                settings[m].pileup_delay, static_cast<unsigned long long>(timing.pulses),
+                static_cast<unsigned long long>(timing.singles), timing.share(timing.mistimed),
+                timing.share(timing.early), static_cast<unsigned long long>(timing.without_crossing),
+                isolated[m].tally.share());
+  }
+  std::fflush(stdout);
+
+  std::printf("%2s %2s %2s %7s %4s %9s %8s %7s %9s\n", "D", "F", "E", "sep ns", "amp", "detected", "unflag", "silent",
               "isolated");
   int below = 0;
   for (int separation : options.separations) {
     for (int amplitude : options.amplitudes) {
       uint64_t seed = options.seed * 1000003 + static_cast<uint64_t>(separation) * 131 + static_cast<uint64_t>(amplitude);
-      std::vector<pileup::Tally> tallies = run(options, options.pairs, seed, separation, amplitude, settings);
+      std::vector<Result> results = run(options, options.pairs, seed, separation, amplitude, settings);
       for (size_t m = 0; m < settings.size(); m++) {
-        const pileup::Tally& tally = tallies[m];
+        const pileup::Tally& tally = results[m].tally;
         below += tally.share() < 99.0;
-        std::printf("%2u %2u %7d %4d %8.2f%% %8llu %7llu %8.2f%%\n", settings[m].delay, settings[m].pileup_delay,
-                    separation * 4, amplitude, tally.share(), static_cast<unsigned long long>(tally.unflagged),
-                    static_cast<unsigned long long>(tally.silent), isolated[m].share());
+        std::printf("%2u %2u %2u %7d %4d %8.2f%% %8llu %7llu %8.2f%%\n", settings[m].delay, settings[m].fraction,
+                    settings[m].pileup_delay, separation * 4, amplitude, tally.share(),
+                    static_cast<unsigned long long>(tally.unflagged), static_cast<unsigned long long>(tally.silent),
+                    isolated[m].tally.share());
       }
       std::fflush(stdout);
     }
   }
   std::printf("points below 99%%: %d\n", below);
-  return below ? 1 : 0;
+  std::printf("settings with a lost or missing isolated single: %d\n", mistimed);
+  return below || mistimed ? 1 : 0;
 }

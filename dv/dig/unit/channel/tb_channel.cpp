@@ -52,6 +52,7 @@ struct Settings {
   int rearm_hold = 0;
   int shape_ratio = 0;
   int shape_margin = 0;
+  int cfd_arm = 0;
   bool enable = true;
   bool chan_enable = true;
   int threshold = 60;
@@ -125,10 +126,19 @@ class ChannelModel {
             flag_ = true;
             counts[kPileupLoss]++;
           }
-        } else if (fire || (edge && age > 2)) {
-          flag_ = true;
-          complete(n, cfg);
-          begin(n, cfg, true);
+          if (n == std::max(gate_end, start_ + 4)) low_ = sn;
+        } else {
+          const int64_t tail_from = std::max(gate_end, start_ + 4);
+          const bool tail = n > tail_from && !armed_ && sn - low_ >= cfg.threshold;
+          if (fire || tail || (edge && age > 2)) {
+            flag_ = true;
+            complete(n, cfg);
+            const int64_t after_crossing = last_crossing_ < 0 ? n - 3 : last_crossing_ + 1;
+            begin(n, cfg, true);
+            window_ = std::max(n - 3, after_crossing);
+          } else if (n == tail_from || sn < low_) {
+            low_ = sn;
+          }
         }
       }
     }
@@ -161,6 +171,9 @@ class ChannelModel {
   int below_ = 0;
   bool in_pulse_ = false;
   int64_t start_ = 0;
+  int64_t window_ = 0;
+  int64_t last_crossing_ = -1;
+  int low_ = 0;
   bool flag_ = false;
   bool reject_ = false;
   int shift_ = 0;
@@ -175,6 +188,7 @@ class ChannelModel {
   void begin(int64_t n, const Settings& cfg, bool flag) {
     in_pulse_ = true;
     start_ = n;
+    window_ = n - 3;
     flag_ = flag;
     reject_ = cfg.reject;
     shift_ = cfg.energy_shift;
@@ -187,9 +201,12 @@ class ChannelModel {
     const int64_t gate_first = start_ - pulse_.pre;
     const int64_t gate_end = start_ + pulse_.gate - pulse_.pre - 1;
     int64_t crossing = -1;
-    for (int64_t m = start_ - 3; m <= gate_end && crossing < 0; m++) {
-      if (at(c_, m - 1) <= 0 && at(c_, m) > 0) crossing = m;
+    bool armed = false;
+    for (int64_t m = window_; m <= gate_end && crossing < 0; m++) {
+      armed = armed || at(c_, m - 1) <= -int64_t(cfg.cfd_arm);
+      if (armed && at(c_, m - 1) <= 0 && at(c_, m) > 0) crossing = m;
     }
+    last_crossing_ = crossing;
     int64_t energy = 0;
     bool saturated = false;
     for (int64_t j = gate_first; j <= gate_end; j++) {
@@ -197,7 +214,7 @@ class ChannelModel {
       saturated = saturated || at(x_, j) == kFullScale;
     }
     if (saturated) counts[kSaturated]++;
-    if (!flag_ && cfg.shape_ratio != 0) {
+    if (!flag_ && !saturated && cfg.shape_ratio != 0) {
       int64_t peak = at(s_, start_);
       for (int64_t j = start_ + 1; j <= start_ + 4; j++) peak = std::max(peak, int64_t(at(s_, j)));
       flag_ = 16 * energy > int64_t(cfg.shape_ratio) * peak + 16 * int64_t(cfg.shape_margin);
@@ -384,6 +401,7 @@ class Bench {
     top_->rearm_hold_i = uint8_t(cfg.rearm_hold);
     top_->shape_ratio_i = uint16_t(cfg.shape_ratio);
     top_->shape_margin_i = uint16_t(cfg.shape_margin);
+    top_->cfd_arm_i = uint16_t(cfg.cfd_arm);
     top_->chan_enable_i = cfg.chan_enable;
     top_->threshold_i = uint16_t(cfg.threshold);
     top_->baseline_i = uint16_t(cfg.baseline);
@@ -740,7 +758,11 @@ Scenario mixed_shape(std::mt19937_64& rng) {
   Scenario scenario = mixed(rng);
   std::uniform_int_distribution<int> pick(0, 1 << 20);
   Settings shape;
+  // the arming level stays put, as CFD is refused while enabled
+  const int arm_levels[] = {0, 64, 128, 256};
+  const int arm = arm_levels[pick(rng) % 4];
   for (auto& cfg : scenario.settings) {
+    cfg.cfd_arm = arm;
     if (pick(rng) % 4000 == 0) {
       shape.rearm_hold = pick(rng) % 4;
       shape.shape_ratio = (pick(rng) % 3 == 0) ? 0 : pick(rng) % 512;

@@ -23,6 +23,7 @@ module tb_channel
     input logic [    RearmHoldW-1:0] rearm_hold_i,
     input logic [   ShapeRatioW-1:0] shape_ratio_i,
     input logic [  ShapeMarginW-1:0] shape_margin_i,
+    input logic [       CfdArmW-1:0] cfd_arm_i,
     input logic                      chan_enable_i,
     input logic [       SampleW-1:0] threshold_i,
     input logic [       SampleW-1:0] baseline_i,
@@ -67,6 +68,7 @@ module tb_channel
     pulse_cfg.rearm_hold = rearm_hold_i;
     pulse_cfg.shape_ratio = shape_ratio_i;
     pulse_cfg.shape_margin = shape_margin_i;
+    pulse_cfg.cfd_arm = cfd_arm_i;
     chan_cfg.enable = chan_enable_i;
     chan_cfg.threshold = threshold_i;
     chan_cfg.baseline = baseline_i;

@@ -13,6 +13,7 @@ module fc_dig_cascade_check
     input logic               floor_hold_i,
     input logic               heartbeat_valid_i,
     input logic [OffsetW-1:0] heartbeat_offset_i,
+    input logic               link_held_i,
     input logic               casc_tvalid_i,
     input logic [        1:0] casc_kind_i,
     input logic [OffsetW-1:0] casc_offset_i,
@@ -84,6 +85,7 @@ module fc_dig_cascade_check
       .time_i          (at(now_offset_i)),
       .floor_hold_i    (floor_hold_i),
       .heartbeat_time_i(heartbeat_time),
+      .link_held_i     (link_held_i),
       .casc_tvalid_i   (casc_tvalid_i),
       .casc_tready_o   (casc_tready),
       .casc_tdata_i    (casc_tdata),
@@ -175,13 +177,17 @@ module fc_dig_cascade_check
     if (casc_held_q) assume (casc_tvalid_i && casc_tdata == casc_held_data_q);
   end
 
-  // merged stream since ENABLE last rose
+  // Merged stream of one link run. A rise of ENABLE starts a new run only if no single waits in the
+  // FIFO, the merge register or the link, because a waiting single is sent in the new run. The link
+  // is left free to report a held single or none.
   logic        enable_q;
   logic        restart;
+  logic        waiting;
   logic        last_valid_q;
   dig_single_t last_q;
 
   assign restart = enable_i && !enable_q;
+  assign waiting = out_valid || u_cascade.fifo_valid || link_held_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -190,19 +196,13 @@ module fc_dig_cascade_check
       last_q <= '0;
     end else begin
       enable_q <= enable_i;
-      if (restart) begin
-        last_valid_q <= 1'b0;
-      end else if (out_valid && out_ready_i) begin
+      if (out_valid && out_ready_i) begin
         last_valid_q <= 1'b1;
         last_q <= out_single;
+      end else if (restart && !waiting) begin
+        last_valid_q <= 1'b0;
       end
     end
-  end
-
-  // ENABLE rises again only once the output has drained, as software waits for the link to go
-  // quiet. A single still in the merge register or the FIFO would otherwise not count in L.
-  always_comb begin
-    if (restart) assume (!out_valid && !u_cascade.fifo_valid);
   end
 
   // The link's heartbeat never falls while ENABLE stays set, and a new one is at most the floor of
@@ -265,6 +265,8 @@ module fc_dig_cascade_check
       cover (out_valid && !out_single.pileup && last_valid_q && last_q.pileup);
       cover (count.drop_late);
       cover (count.drop_backward);
+      cover (restart && u_cascade.fifo_valid);
+      cover (restart && out_valid && out_single.pileup);
     end
   end
 `endif

@@ -97,6 +97,7 @@ module fc_dig
   wmark_t                         link_floor;
   logic                           floor_hold;
   wmark_t                         heartbeat_time;
+  logic                           link_single_held;
   casc_count_t                    casc_count;
   logic                           heartbeat_sent;
 
@@ -203,6 +204,7 @@ module fc_dig
       .time_i          (module_time),
       .floor_hold_i    (floor_hold),
       .heartbeat_time_i(heartbeat_time),
+      .link_held_i     (link_single_held),
       .casc_tvalid_i   (casc_tvalid_i),
       .casc_tready_o   (casc_ready),
       .casc_tdata_i    (casc_tdata_i),
@@ -266,7 +268,8 @@ module fc_dig
       .link_tready_i   (link_tready_i),
       .link_tdata_o    (link_tdata_o),
       .heartbeat_time_o(heartbeat_time),
-      .heartbeat_sent_o(heartbeat_sent)
+      .heartbeat_sent_o(heartbeat_sent),
+      .single_held_o   (link_single_held)
   );
 
   fc_dig_csr #(

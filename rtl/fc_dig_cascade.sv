@@ -15,6 +15,7 @@ module fc_dig_cascade
     input time_t                            time_i,
     input logic                             floor_hold_i,
     input wmark_t                           heartbeat_time_i,
+    input logic                             link_held_i,
 
     // upstream digitizer
     input  logic             casc_tvalid_i,
@@ -232,6 +233,9 @@ module fc_dig_cascade
 
   // merge
   logic        enable_q;
+  logic        restart;
+  logic        waiting;
+  logic        forget;
   logic        upstream_present;
   logic        local_first;
   logic        take_local;
@@ -272,7 +276,13 @@ module fc_dig_cascade
   assign local_ready_o = out_take && take_local;
   assign fifo_pop = out_take && take_upstream;
 
-  // a rise of ENABLE starts a new reference, so singles of the run before no longer count in L
+  // A rise of ENABLE starts a new reference on the link, so it clears the released and written terms
+  // of L. A rise that finds a single released or written before it still waiting keeps them, because
+  // that single is sent in the new run and an upstream single below it must not follow it.
+  assign restart = enable_i && !enable_q;
+  assign waiting = fifo_valid || out_valid_q || link_held_i;
+  assign forget = restart && !waiting;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enable_q <= 1'b0;
@@ -290,14 +300,14 @@ module fc_dig_cascade
         released_q.valid <= 1'b1;
         released_q.value <= take_local ? local_i.single_time : fifo_head.single_time;
         released_index_q <= take_local ? local_i.local_index : fifo_head.local_index;
-      end else if (enable_i && !enable_q) begin
+      end else if (forget) begin
         released_q.valid <= 1'b0;
       end
       if (push) begin
         pushed_q.valid <= 1'b1;
         pushed_q.value <= extended;
         pushed_index_q <= beat_single.local_index;
-      end else if (enable_i && !enable_q) begin
+      end else if (forget) begin
         pushed_q.valid <= 1'b0;
       end
     end
@@ -358,6 +368,8 @@ module fc_dig_cascade
   `FC_ASSERT(casc_push_above_late, push && late_q.valid |-> !time_before(extended, late_q.value))
   `FC_ASSERT(casc_push_not_below_release, push && released_q.valid |-> !time_before(
                                           extended, released_q.value))
+  `FC_ASSERT(casc_push_not_below_pushed, push && pushed_q.valid |-> !time_before(extended,
+                                                                                 pushed_q.value))
   `FC_ASSERT(merge_no_upstream_in_hold, floor_hold_i |-> !fifo_pop)
   `FC_ASSERT(merge_above_heartbeat, out_valid_o && heartbeat_time_i.valid |-> !time_before(
                                     out_o.single_time, heartbeat_time_i.value))
@@ -365,6 +377,7 @@ module fc_dig_cascade
   `FC_COVER(casc_timeout, active_q && !upstream_q.valid && lag.valid && local_ready_o)
   `FC_COVER(casc_late_drop, count_q.drop_late)
   `FC_COVER(casc_fifo_full, fifo_count == FifoCountW'(FifoDepth))
+  `FC_COVER(casc_restart_waiting, restart && waiting)
   `FC_COVER(merge_tie, local_valid_i && fifo_valid && local_i.single_time == fifo_head.single_time)
 
 endmodule

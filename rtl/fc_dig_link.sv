@@ -23,7 +23,8 @@ module fc_dig_link
     output logic [BeatW-1:0] link_tdata_o,
 
     output wmark_t heartbeat_time_o,
-    output logic   heartbeat_sent_o
+    output logic   heartbeat_sent_o,
+    output logic   single_held_o
 );
 
   `include "fc_assert.svh"
@@ -187,6 +188,7 @@ module fc_dig_link
   assign link_tdata_o = tdata_q;
   assign heartbeat_time_o = presented_q;
   assign heartbeat_sent_o = tvalid_q && link_tready_i && heartbeat_q;
+  assign single_held_o = buffer_valid || (tvalid_q && !heartbeat_q);
 
   // checks
   logic  sent_valid_q;

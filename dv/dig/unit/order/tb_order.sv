@@ -46,6 +46,7 @@ module tb_order
   wmark_t      merged_floor;
   wmark_t      link_floor;
   wmark_t      heartbeat_time;
+  logic        link_single_held;
   casc_count_t casc_count;
 
   always_comb begin
@@ -83,6 +84,7 @@ module tb_order
       .time_i          (time_i),
       .floor_hold_i    (floor_hold_i),
       .heartbeat_time_i(heartbeat_time),
+      .link_held_i     (link_single_held),
       .casc_tvalid_i   (casc_tvalid_i),
       .casc_tready_o   (casc_tready_o),
       .casc_tdata_i    (casc_tdata_i),
@@ -110,7 +112,8 @@ module tb_order
       .link_tready_i   (link_tready_i),
       .link_tdata_o    (link_tdata_o),
       .heartbeat_time_o(heartbeat_time),
-      .heartbeat_sent_o(heartbeat_sent_o)
+      .heartbeat_sent_o(heartbeat_sent_o),
+      .single_held_o   (link_single_held)
   );
 
   // the top holds the link's floor unknown for the same cycles

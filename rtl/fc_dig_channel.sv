@@ -11,6 +11,8 @@ module fc_dig_channel
     input cycle_t     cycle_i,
     input logic       enable_i,
     input pulse_cfg_t pulse_cfg_i,
+    // shape check settings of the sample in the record stage
+    input shape_cfg_t shape_cfg_i,
     input chan_cfg_t  chan_cfg_i,
 
     output sample_t baseline_o,
@@ -112,8 +114,6 @@ module fc_dig_channel
   // shape check
   signal_t                             peak_base;
   signal_t                             peak_q;
-  logic         [     ShapeRatioW-1:0] shape_ratio_q;
-  logic         [    ShapeMarginW-1:0] shape_margin_q;
   logic signed  [          ShapeW-1:0] shape_sum;
   logic signed  [          ShapeW-1:0] shape_product;
   logic signed  [          ShapeW-1:0] shape_bound;
@@ -314,8 +314,6 @@ module fc_dig_channel
       finish_flag_q <= 1'b0;
       finish_reject_q <= 1'b0;
       finish_shift_q <= '0;
-      shape_ratio_q <= '0;
-      shape_margin_q <= '0;
     end else begin
       start_q <= start;
       finish_q <= finish;
@@ -324,8 +322,6 @@ module fc_dig_channel
       finish_flag_q <= flag_q || second_start;
       finish_reject_q <= reject_q;
       finish_shift_q <= shift_q;
-      shape_ratio_q <= pulse_cfg_i.shape_ratio;
-      shape_margin_q <= pulse_cfg_i.shape_margin;
     end
   end
 
@@ -390,9 +386,9 @@ module fc_dig_channel
 
   // shape check of a pulse completed by expiry, against the settings of its last sample
   assign shape_sum = ShapeW'(energy_q) <<< 4;
-  assign shape_product = $signed({1'b0, shape_ratio_q}) * ShapeW'(peak_q);
-  assign shape_bound = shape_product + ShapeW'($signed({1'b0, shape_margin_q, 4'b0}));
-  assign shape_hit = (shape_ratio_q != '0) && (shape_sum > shape_bound);
+  assign shape_product = $signed({1'b0, shape_cfg_i.ratio}) * ShapeW'(peak_q);
+  assign shape_bound = shape_product + ShapeW'($signed({1'b0, shape_cfg_i.margin, 4'b0}));
+  assign shape_hit = (shape_cfg_i.ratio != '0) && (shape_sum > shape_bound);
   assign finish_flag = finish_flag_q || shape_hit;
 
   // record of a finished pulse

@@ -614,8 +614,8 @@ module fc_dig_csr
     cfg_o.pulse.energy_shift = energy_shift_q;
     cfg_o.pulse.baseline_shift = baseline_shift_q;
     cfg_o.pulse.rearm_hold = rearm_hold_q;
-    cfg_o.pulse.shape_ratio = shape_ratio_q;
-    cfg_o.pulse.shape_margin = shape_margin_q;
+    cfg_o.shape.ratio = shape_ratio_q;
+    cfg_o.shape.margin = shape_margin_q;
     for (int unsigned index = 0; index < Channels; index++) begin
       chan_cfg_o[index].enable = chan_enable_q[index];
       chan_cfg_o[index].threshold = threshold_q[index];

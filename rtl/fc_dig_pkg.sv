@@ -89,9 +89,12 @@ package fc_dig_pkg;
     logic [EnergyShiftW-1:0]   energy_shift;
     logic [BaselineShiftW-1:0] baseline_shift;
     logic [RearmHoldW-1:0]     rearm_hold;
-    logic [ShapeRatioW-1:0]    shape_ratio;
-    logic [ShapeMarginW-1:0]   shape_margin;
   } pulse_cfg_t;
+
+  typedef struct packed {
+    logic [ShapeRatioW-1:0]  ratio;
+    logic [ShapeMarginW-1:0] margin;
+  } shape_cfg_t;
 
   typedef struct packed {
     logic    enable;
@@ -106,6 +109,7 @@ package fc_dig_pkg;
     logic [HeartbeatIntervalW-1:0]    heartbeat_interval;
     logic [CascadeSkewW-1:0]          cascade_skew;
     pulse_cfg_t                       pulse;
+    shape_cfg_t                       shape;
   } dig_cfg_t;
 
   // record in a channel queue, the time is that of sample m-1 without the offset

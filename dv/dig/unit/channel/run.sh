@@ -5,11 +5,14 @@ out="$(realpath -m "${1:-$root/build/unit_dig_channel}")"
 here=dv/dig/unit/channel
 mkdir -p "$out"
 
+# with FC_COVERAGE_DIR set, every run writes its cover points there
+coverage=${FC_COVERAGE_DIR:-}
+
 sources=(rtl/fc_pkg.sv rtl/fc_dig_pkg.sv rtl/fc_dig_channel.sv "$here/tb_channel.sv")
 (cd "$root" && verilator --cc --exe --build --assert -O2 -j "${JOBS:-$(nproc)}" \
   --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style \
-  -Irtl --top-module tb_channel \
+  -Irtl --top-module tb_channel ${coverage:+--coverage-user} \
   -CFLAGS "-O2 -std=c++17" \
   --Mdir "$out/obj" -o tb_channel \
   "${sources[@]}" "$here/tb_channel.cpp") >"$out/build.log" 2>&1 || {

@@ -1,9 +1,13 @@
 #include "Vtb_interp.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 #include <algorithm>
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
 #include <deque>
 #include <random>
 #include <string>
@@ -264,6 +268,13 @@ int main(int argc, char** argv) {
       channels, static_cast<unsigned long long>(checked), static_cast<unsigned long long>(errors),
       static_cast<unsigned long long>(worst_latency), static_cast<unsigned long long>(wmark_latency),
       static_cast<unsigned long long>(kLatencyLimit));
+#if VM_COVERAGE
+  if (const char* folder = std::getenv("FC_COVERAGE_DIR")) {
+    const std::string name = std::string(folder) + "/interp_ch" + std::to_string(channels) + "_" +
+                             std::to_string(seed) + ".dat";
+    Verilated::threadContextp()->coveragep()->write(name.c_str());
+  }
+#endif
   if (errors != 0 || worst_latency > kLatencyLimit || wmark_latency > kLatencyLimit) {
     std::printf("FAIL\n");
     return 1;

@@ -5,6 +5,9 @@ out="$(realpath -m "${1:-$root/build/dig/interp}")"
 here=dv/dig/unit/interp
 mkdir -p "$out"
 
+# with FC_COVERAGE_DIR set, every run of the interpolation bench writes its cover points there
+coverage=${FC_COVERAGE_DIR:-}
+
 build() {
   local name=$1
   shift
@@ -24,6 +27,7 @@ build div -GCfdW=18 --top-module fc_dig_interp_div -o interp_div_tb \
 
 for channels in 64 8; do
   build ch$channels -GChannels=$channels --top-module tb_interp -o interp_tb \
+    ${coverage:+--coverage-user} \
     rtl/fc_pkg.sv rtl/fc_dig_pkg.sv rtl/fc_dig_interp_div.sv rtl/fc_dig_interp.sv \
     "$here/tb_interp.sv" "$here/interp_tb.cpp"
 done

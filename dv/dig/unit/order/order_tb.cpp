@@ -1,8 +1,12 @@
 #include "Vtb_order.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
 #include <deque>
 #include <map>
 #include <optional>
@@ -495,6 +499,12 @@ int main(int argc, char** argv) {
   if (bench.upstream_sent < upstream_before + 300) fail("too few upstream singles sent");
 
   if (bench.full_cycles == 0) fail("the sort buffer never filled");
+#if VM_COVERAGE
+  if (const char* folder = std::getenv("FC_COVERAGE_DIR")) {
+    const std::string name = std::string(folder) + "/order_" + std::to_string(seed) + ".dat";
+    Verilated::threadContextp()->coveragep()->write(name.c_str());
+  }
+#endif
   std::printf(
       "PASS order seed %llu: %llu local and %llu upstream singles, %llu heartbeats, %llu sort "
       "drops, %llu full cycles, upstream drops %llu late %llu backward %llu no reference\n",

@@ -5,11 +5,14 @@ out="$(realpath -m "${1:-$root/build/dig/order}")"
 here=dv/dig/unit/order
 mkdir -p "$out"
 
+# with FC_COVERAGE_DIR set, every seed writes its cover points there
+coverage=${FC_COVERAGE_DIR:-}
+
 (cd "$root" && verilator --cc --exe --build --assert -O2 -j "${JOBS:-$(nproc)}" \
   --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style \
   -Irtl -CFLAGS "-O2 -std=c++17" \
-  --Mdir "$out/obj" --top-module tb_order -o order_tb \
+  --Mdir "$out/obj" --top-module tb_order -o order_tb ${coverage:+--coverage-user} \
   rtl/fc_pkg.sv rtl/fc_dig_pkg.sv rtl/fc_fifo.sv rtl/fc_dig_sort.sv rtl/fc_dig_cascade.sv \
   rtl/fc_dig_link.sv "$here/tb_order.sv" "$here/order_tb.cpp") >"$out/build.log" 2>&1 || {
   echo "build of the order bench failed, see $out/build.log"

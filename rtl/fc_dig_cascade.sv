@@ -335,5 +335,9 @@ module fc_dig_cascade
   `FC_COVER(casc_late_drop, count_q.drop_late)
   `FC_COVER(casc_fifo_full, fifo_count == FifoCountW'(CascadeFifoDepth))
   `FC_COVER(merge_tie, local_valid_i && fifo_valid && local_i.single_time == fifo_head.single_time)
+  `FC_COVER(casc_reserved_drop, count_q.drop_reserved)
+  `FC_COVER(casc_no_reference_drop, count_q.drop_no_reference)
+  `FC_COVER(casc_backward_heartbeat_drop, count_q.drop_backward && count_q.heartbeat)
+  `FC_COVER(casc_backward_single_drop, count_q.drop_backward && count_q.single)
 
 endmodule

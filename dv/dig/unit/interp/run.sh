@@ -5,7 +5,8 @@ out="$(realpath -m "${1:-$root/build/dig/interp}")"
 here=dv/dig/unit/interp
 mkdir -p "$out"
 
-# with FC_COVERAGE_DIR set, every run of the interpolation bench writes its cover points there
+# With FC_COVERAGE_DIR set, the 8-channel interpolation bench writes the cover points of each run
+# there. The 64-channel one has the same points.
 coverage=${FC_COVERAGE_DIR:-}
 
 build() {
@@ -26,8 +27,11 @@ build div -GCfdW=18 --top-module fc_dig_interp_div -o interp_div_tb \
   rtl/fc_pkg.sv rtl/fc_dig_interp_div.sv "$here/interp_div_tb.cpp"
 
 for channels in 64 8; do
-  build ch$channels -GChannels=$channels --top-module tb_interp -o interp_tb \
-    ${coverage:+--coverage-user} \
+  cover=""
+  if [ "$channels" -eq 8 ]; then
+    cover=${coverage:+--coverage-user}
+  fi
+  build ch$channels -GChannels=$channels --top-module tb_interp -o interp_tb $cover \
     rtl/fc_pkg.sv rtl/fc_dig_pkg.sv rtl/fc_dig_interp_div.sv rtl/fc_dig_interp.sv \
     "$here/tb_interp.sv" "$here/interp_tb.cpp"
 done

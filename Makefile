@@ -43,8 +43,9 @@ ci:
 	  exit $$status
 
 # The stages of ci run side by side in four lanes, the longest first, and a failing stage fails ci
-# once every lane has ended. The test lane builds the default configuration of each block with
-# coverage, so its runs give both the test verdicts and the coverage data. The test and mutant
+# once every lane has ended. The test lane builds the measured configuration of each block (the
+# default of fc_cdu, ch8 of the digitizer) with coverage, so its runs give both the test verdicts
+# and the coverage data. The test and mutant
 # lanes run at the lowest priority, because each proof has a wall-clock limit that the builds
 # beside it would otherwise use up. They still take every cycle the proofs leave.
 CI_TIMES = $(BUILD)/ci_times.txt
@@ -57,10 +58,8 @@ ci-mutants:
 ci-test:
 	$(call stage,test,COVERAGE_OUT=$(abspath $(BUILD))/coverage nice -n 19 $(MAKE) --no-print-directory test)
 
-# The digitizer's unit testbenches write no coverage data yet, so its report would fail on their
-# missing data, and CI reports the coverage of fc_cdu alone until they do.
 ci-coverage: ci-test
-	$(call stage,coverage,$(MAKE) --no-print-directory coverage COVERAGE_STAGE=--report-only BLOCK=cdu)
+	$(call stage,coverage,$(MAKE) --no-print-directory coverage COVERAGE_STAGE=--report-only)
 
 ci-lint:
 	$(call stage,lint,$(MAKE) --no-print-directory lint)

@@ -1,63 +1,73 @@
 #!/usr/bin/env bash
-# usage: scripts/coverage.sh [--build-only | --report-only] [--block cdu|dig] [build folder]
+# usage: scripts/coverage.sh [--build-only | --report-only | --config] [--block cdu|dig] [build folder]
 set -euo pipefail
 
 # --build-only leaves the instrumented testbench in <folder>/tb for scripts/run_tests.sh, whose
-# default-configuration runs and unit testbenches then write <folder>/data, and --report-only
-# reads that data
+# runs of the measured configuration and unit testbenches then write <folder>/data, --report-only
+# reads that data, and --config names the measured configuration
 stage=all
 block=cdu
 while [ $# -gt 0 ]; do
   case "$1" in
     --build-only) stage=build && shift ;;
     --report-only) stage=report && shift ;;
+    --config) stage=config && shift ;;
     --block) block=$2 && shift 2 ;;
     *) break ;;
   esac
 done
 
 repo=$(cd "$(dirname "$0")/.." && pwd)
-out=$(mkdir -p "${1:-$repo/build/coverage/$block}" && cd "${1:-$repo/build/coverage/$block}" && pwd)
 jobs=${JOBS:-$(nproc)}
 exclusions=$repo/scripts/coverage_exclusions.txt
 waivers=$repo/scripts/cover_waivers.txt
 minimum=${COVERAGE_MIN:-90}
 
+# The digitizer is measured on its 8-channel build, whose runs are most of its lists. The
+# 64-channel build adds instances of the same code but no line or branch of its own.
 case "$block" in
   cdu)
     filelist=rtl/fc_cdu.f
     lists="dv/tests/cases/*.list"
     builder=dv/tb/build.sh
     binary=fc_tb
-    units="dv/unit/*/"
+    units=dv/unit
     sources="rtl dv/tb dv/model"
+    config=default
+    params=""
     ;;
   dig)
     filelist=rtl/fc_dig.f
     lists="dv/tests/cases/dig/*.list"
     builder=dv/dig/tb/build.sh
     binary=fc_dig_tb
-    units="dv/dig/unit/*/"
+    units=dv/dig/unit
     sources="rtl dv/dig/tb dv/dig/model"
+    config=ch8
+    params="-GChannels=8"
     ;;
   *)
     echo "coverage: unknown block $block"
     exit 1
     ;;
 esac
+if [ "$stage" = config ]; then
+  echo "$config"
+  exit 0
+fi
 [ -f "$repo/$filelist" ] || { echo "coverage: $filelist not found, so block $block has no coverage"; exit 1; }
+out=$(mkdir -p "${1:-$repo/build/coverage/$block}" && cd "${1:-$repo/build/coverage/$block}" && pwd)
 
-# default-configuration entries of the block's regression lists, as name and seed
+# entries of the block's regression lists in the measured configuration, as name and seed
 entries() {
   # shellcheck disable=SC2086
   (cd "$repo" && cat $lists) | grep -v -e '^\s*#' -e '^\s*$' |
-    awk 'NF == 2 || $3 == "default" { print $1, $2 }'
+    awk -v config="$config" '(NF == 2 && config == "default") || $3 == config { print $1, $2 }'
 }
 
 unit_names() {
-  # shellcheck disable=SC2086
-  for dir in $(cd "$repo" && ls -d $units 2>/dev/null); do
-    [ -x "$repo/$dir/run.sh" ] && basename "$dir"
+  for dir in "$repo/$units"/*/; do
+    [ -x "$dir/run.sh" ] && basename "$dir"
   done
   return 0
 }
@@ -106,7 +116,7 @@ HOOK
     update "$out/hook/coverage_hook.cpp.new" "$out/hook/coverage_hook.cpp"
     EXTRA_VERILATOR_ARGS+=" -LDFLAGS -Wl,--wrap=$symbol $out/hook/coverage_hook.cpp"
   fi
-  echo "$EXTRA_VERILATOR_ARGS" >"$out/hook/arguments.new"
+  echo "$EXTRA_VERILATOR_ARGS $params" >"$out/hook/arguments.new"
   update "$out/hook/arguments.new" "$out/hook/arguments"
 
   # a testbench newer than every source is reused
@@ -117,7 +127,7 @@ HOOK
   fi
   if [ -z "$stale" ]; then
     echo "coverage: reusing $out/tb/$binary"
-  elif ! bash "$repo/$builder" "$out/tb" >"$out/results/build.log" 2>&1; then
+  elif ! PARAMS="$params" bash "$repo/$builder" "$out/tb" >"$out/results/build.log" 2>&1; then
     tail -20 "$out/results/build.log"
     echo "coverage: testbench build failed"
     return 1
@@ -127,7 +137,7 @@ HOOK
 # Each entry writes its own data folder, and each unit testbench one folder for all its runs.
 # The unit builds take one make job each, as several run side by side.
 run_entries() {
-  export out binary repo
+  export out binary repo units
   {
     entries | sed 's/^/top /'
     unit_names | sed 's/^/unit /'
@@ -138,9 +148,8 @@ run_entries() {
         >"$out/results/$1_$2.log" 2>&1
       then echo "PASS $1 $2"; else echo "FAIL $1 $2"; fi
     else
-      dir=$(ls -d "$repo"/dv/unit/"$1" "$repo"/dv/dig/unit/"$1" 2>/dev/null | head -1)
       mkdir -p "$out/data/unit_$1"
-      if FC_COVERAGE_DIR="$out/data/unit_$1" JOBS=1 "$dir/run.sh" "$out/unit_$1" \
+      if FC_COVERAGE_DIR="$out/data/unit_$1" JOBS=1 "$repo/$units/$1/run.sh" "$out/unit_$1" \
         >"$out/results/unit_$1.log" 2>&1
       then echo "PASS unit_$1"; else echo "FAIL unit_$1"; fi
     fi' |

@@ -50,6 +50,14 @@ declare -A params=(
   [dig.ch16]="-GChannels=16"
 )
 
+# the configuration that collects coverage, default for fc_cdu and ch8 for the digitizer
+declare -A measured=()
+if [ -n "${COVERAGE_OUT:-}" ]; then
+  for block in $blocks; do
+    measured[$block]=$(scripts/coverage.sh --config --block "$block")
+  done
+fi
+
 # Each run is named test_seed, with _config after it outside the default configuration, and
 # dig: before the runs of the digitizer.
 entries=""
@@ -117,7 +125,7 @@ configs=$(grep . <<<"$configs" || true)
 build_config() {
   local key=$1 block=${1%%.*} config=${1#*.}
   local log="$results/build_$key.log"
-  if [ "$config" = default ] && [ -n "${COVERAGE_OUT:-}" ]; then
+  if [ "$config" = "${measured[$block]-}" ]; then
     scripts/coverage.sh --build-only --block "$block" "$COVERAGE_OUT/$block" >"$log" 2>&1
   else
     PARAMS="${params[$key]}" "${builder[$block]}" "$build/$block/tb_$config" >"$log" 2>&1
@@ -132,14 +140,15 @@ build_config() {
 }
 
 # The first build of a block fills the compiler cache with the testbench objects that its other
-# builds share. A coverage build of the default configuration shares none of them, so it starts at
-# once and a plain configuration leads the others.
+# builds share. A coverage build shares none of them, so it starts at once and a plain
+# configuration leads the others.
 for block in $blocks; do
   block_configs=$(grep "^$block\." <<<"$configs" || true)
   [ -n "$block_configs" ] || continue
-  order=$(grep -vx "$block.default" <<<"$block_configs" || true)
-  if [ -n "${COVERAGE_OUT:-}" ]; then
-    grep -qx "$block.default" <<<"$block_configs" && build_config "$block.default" &
+  covered=${measured[$block]-}
+  order=$(grep -vx "$block.${covered:-default}" <<<"$block_configs" || true)
+  if [ -n "$covered" ]; then
+    grep -qx "$block.$covered" <<<"$block_configs" && build_config "$block.$covered" &
   else
     order=$(grep -x "$block.default" <<<"$block_configs" || true; echo "$order")
   fi
@@ -167,7 +176,7 @@ while [ ${#pending[@]} -gt 0 ]; do
     config=${key#*.}
     testbench=$build/$block/tb_$config/${binary[$block]}
     coverage=""
-    if [ "$config" = default ] && [ -n "${COVERAGE_OUT:-}" ]; then
+    if [ "$config" = "${measured[$block]-}" ]; then
       testbench=$COVERAGE_OUT/$block/tb/${binary[$block]}
       coverage=$COVERAGE_OUT/$block/data
     fi

@@ -209,6 +209,9 @@ bit. A checker on every link beat enforces the Fuchu-CDU link contract: format, 
      - random settings, fine-time tables, cascade traffic, back-pressure, stalls and resets
    * - ``targets.list``
      - the target measurements, each printing its figure
+   * - ``coverage.list``
+     - snapshots, refused counter reads and interrupt clears in the middle of traffic, and reads of
+       unmapped holes of the register space
 
 The channel (``dv/dig/unit/channel``), the interpolation (``dv/dig/unit/interp``) and the sort,
 cascade and link together (``dv/dig/unit/order``) have unit testbenches with references of their
@@ -474,21 +477,112 @@ Coverage
 --------
 
 ``make coverage`` builds the top-level testbench of each block with Verilator line, branch and user
-coverage, runs the default-configuration entries of the block's regression lists and its unit
+coverage in the block's measured configuration (``default`` for ``fc_cdu``, ``ch8`` for the
+digitizer), runs the entries of the block's regression lists in that configuration and its unit
 testbenches, and reports line and branch coverage of the files in the block's file list, counted per
 source line with all instances merged. It fails below 90 percent, when a run leaves no coverage
 data, or when a line of the merged data cannot be parsed. Exclusions are listed with their reasons
 in ``scripts/coverage_exclusions.txt``, which holds none. In ``make ci`` the test stage builds the
-default configuration with coverage and its runs write the data, which the coverage stage then
-reports (``COVERAGE_STAGE=--report-only``).
+measured configuration of each block with coverage and its runs write the data, which the coverage
+stage then reports for both blocks (``COVERAGE_STAGE=--report-only``).
 
 The report also lists every SVA cover point written in the block's files (``FC_COVER`` or a
 labelled ``cover property``) as ``module.name``, with the number of its instances that were hit
 and its count summed over all instances. The unit testbenches add their hits and instances to those
 of the top-level runs, so a point that only the link bench reaches (a lag of 2^36 LSB, or a real
-module jump of 2^40 LSB) is counted there. A point that no run hits, or that the default build does
-not contain, fails the target unless ``scripts/cover_waivers.txt`` names it with its reason. A
+module jump of 2^40 LSB) is counted there. A point that no run hits, or that the measured build
+does not contain, fails the target unless ``scripts/cover_waivers.txt`` names it with its reason. A
 waiver that names no cover point of the block, or a point that is hit, fails it too.
+
+Digitizer coverage
+~~~~~~~~~~~~~~~~~~
+
+The digitizer's figure is taken over the ``ch8`` entries of ``dv/tests/cases/dig`` and its three
+unit testbenches. Its ``default`` (64 channels) and ``ch16`` entries run on plain builds and are not
+counted. A Verilator build of 64 channels holds exactly the line, branch and cover points of an
+8-channel build, by file and line, because the channel count only changes the number of instances,
+so the 64-channel runs could add hits but no point. The eight ``targets_pileup_*`` runs miss their
+target (*Fuchu-CDU*, section Known issues) but end normally and leave their data, so they are
+counted. The unit testbenches add cover points only: the channel bench, the 8-channel build of the
+interpolation bench and the order bench (sort, cascade and link) write them, and the 64-channel
+interpolation bench and the divider bench do not.
+
+.. list-table::
+   :header-rows: 1
+
+   * - measure
+     - result
+     - target
+   * - lines of ``rtl/fc_dig.f``
+     - 92.7 % (507 of 547)
+     - 90 %
+   * - branches
+     - 99.6 % (259 of 260)
+     - 90 %
+   * - cover points
+     - 48 of 49 hit, 1 waived
+     - every point hit or waived
+
+The figures were measured with ``make coverage BLOCK=dig``. The lines and the branch that no run
+hits are listed below. None of them is excluded, so the figure counts them as missed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - missed
+     - reason
+   * - ``fc_dig_csr.sv``
+     - 27 lines of the functions ``global_reg`` and ``read_only``
+     - Verilator 5.052 counts no hit on a statement that returns from a function, although every
+       register access passes through both. The same case written with an assignment in place of
+       the return is counted.
+   * - ``fc_dig_cascade.sv``
+     - 2 lines and 1 branch of ``wmark_later``
+     - the same return statements
+   * - ``fc_dig_collect.sv``
+     - 6 lines of ``width_at``
+     - a constant function, evaluated only during elaboration
+   * - ``fc_fifo.sv``
+     - 5 lines of the flush branch
+     - ``flush_i`` is tied low at every instance
+
+The test plan's cover points are the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - cover points
+   * - each channel state
+     - ``fc_dig_channel.cov_state_idle``, ``cov_state_gate``, ``cov_state_tail``
+   * - each pile-up table row
+     - ``fc_dig_channel.cov_edge_in_gate``, ``cov_edge_after_gate``, ``cov_edge_after_inspect``,
+       ``cov_start_on_tail``
+   * - trigger without a crossing, queue full, pile-up loss
+     - ``fc_dig_channel.cov_no_crossing``, ``cov_queue_loss``, ``cov_edge_in_gate``
+   * - sort full
+     - ``fc_dig_sort.sort_full``, ``sort_full_stall``, ``sort_overflow``
+   * - collect stall
+     - ``fc_dig_collect.collect_stall``
+   * - cascade beat reserved, before the first heartbeat, backward, late
+     - ``fc_dig_cascade.casc_reserved_drop``, ``casc_no_reference_drop``,
+       ``casc_backward_heartbeat_drop``, ``casc_backward_single_drop``, ``casc_late_drop``
+   * - cascade timeout
+     - ``fc_dig_cascade.casc_timeout``
+   * - link back-pressure
+     - ``fc_dig_link.link_full_at_stall``, ``link_heartbeat_merged``
+   * - heartbeat at a stall
+     - ``fc_dig_link.link_heartbeat_at_stall``
+   * - load met by ``sync_i`` while enabled
+     - ``fc_dig_time.cov_load_refused``
+   * - latency setting or ``TIME_OFFSET`` written while enabled
+     - ``fc_dig_csr.cov_refused_enabled``
+
+One point is waived. ``fc_dig_sort.sort_wait_behind_release`` needs a single below a head that the
+sort has already released. Only a time load or a lowered ``TIME_OFFSET`` made while singles of the
+previous run are still in the sort can bring one, and the software sequence of *Digitizer
+interface* (section Time) rules that out, because the link would then go backward.
 
 Gate-level simulation
 ---------------------

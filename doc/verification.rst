@@ -514,13 +514,13 @@ interpolation bench and the divider bench do not.
      - result
      - target
    * - lines of ``rtl/fc_dig.f``
-     - 92.7 % (507 of 547)
+     - 92.7 % (519 of 560)
      - 90 %
    * - branches
-     - 99.6 % (259 of 260)
+     - 99.6 % (271 of 272)
      - 90 %
    * - cover points
-     - 48 of 49 hit, 1 waived
+     - 56 of 57 hit, 1 waived
      - every point hit or waived
 
 The figures were measured with ``make coverage BLOCK=dig``. The lines and the branch that no run
@@ -533,7 +533,7 @@ hits are listed below. None of them is excluded, so the figure counts them as mi
      - missed
      - reason
    * - ``fc_dig_csr.sv``
-     - 27 lines of the functions ``global_reg`` and ``read_only``
+     - 28 lines of the functions ``global_reg`` and ``read_only``
      - Verilator 5.052 counts no hit on a statement that returns from a function, although every
        register access passes through both. The same case written with an assignment in place of
        the return is counted.
@@ -557,14 +557,16 @@ The test plan's cover points are the following.
    * - each channel state
      - ``fc_dig_channel.cov_state_idle``, ``cov_state_gate``, ``cov_state_tail``
    * - each pile-up table row
-     - ``fc_dig_channel.cov_edge_in_gate``, ``cov_edge_after_gate``, ``cov_edge_after_inspect``,
-       ``cov_start_on_tail``
-   * - trigger without a crossing, queue full, pile-up loss
-     - ``fc_dig_channel.cov_no_crossing``, ``cov_queue_loss``, ``cov_edge_in_gate``
+     - ``fc_dig_channel.cov_pileup_in_gate``, ``cov_trigger_in_gate``, ``cov_pileup_after_gate``,
+       ``cov_trigger_after_gate``, ``cov_pileup_after_inspect``, ``cov_start_on_tail``,
+       ``cov_shape_flag``
+   * - trigger without a crossing, queue full, pile-up loss, reject mode
+     - ``fc_dig_channel.cov_no_crossing``, ``cov_flagged_no_crossing``, ``cov_queue_full``,
+       ``cov_pileup_loss``, ``cov_reject``
    * - sort full
      - ``fc_dig_sort.sort_full``, ``sort_full_stall``, ``sort_overflow``
    * - collect stall
-     - ``fc_dig_collect.collect_stall``
+     - ``fc_dig_collect.cov_collect_stall``, ``fc_dig_collect_node.cov_node_stall``
    * - cascade beat reserved, before the first heartbeat, backward, late
      - ``fc_dig_cascade.casc_reserved_drop``, ``casc_no_reference_drop``,
        ``casc_backward_heartbeat_drop``, ``casc_backward_single_drop``, ``casc_late_drop``

@@ -427,7 +427,8 @@ Detector-module digitizer
 
 The plan of the digitizer was reviewed in the same way before its design began. Rows from DG9 on come
 from the review of the changed plan, which is the specification in :doc:`dig_interface`,
-:doc:`dig_processing` and :doc:`dig_order`. Tests are named as in ``dv/tests/cases/dig/`` or by their
+:doc:`dig_processing` and :doc:`dig_order`, and rows from DG23 on from the review of its pile-up
+rule, its single channel module and the FIFO term of the cascade's late floor. Tests are named as in ``dv/tests/cases/dig/`` or by their
 unit testbench.
 
 .. list-table::
@@ -602,3 +603,72 @@ unit testbench.
      - Open. The crossing search needs a rule that ignores sign changes of c within the baseline
        noise, for example that c must first fall below a negative level.
      - none yet, the timing target uses noise-free pulses
+   * - DG23
+     - A crossing window reaches back into the old time base after a time load. A load is applied
+       by the ``sync_i`` of cycle k and ``ENABLE`` is set in cycle k + 1, which the plan allows. A
+       1,000-count pulse that rises over 3 samples from sample k - 3 triggers at k + 1, and at the
+       reset D of 2 and F of 8 its first crossing is at k + 1, so its record carries T(k), a time of
+       the old base. After a load 2^40 LSB forward the single leaves 2^40 LSB below the new times,
+       its crossing holds the watermark and the first heartbeat in the old base past the 32-cycle
+       hold, and the link then climbs to the new base in 2^26 bridging heartbeats.
+     - serious
+     - A channel counts every time it uses (T(m - 1) of a record and the times in its watermark)
+       back from the time of its current sample, as T(n) - 256 (n - j). A crossing taken before a
+       load then gets a time just below ``TIME_LOAD``, in the new base.
+     - ``load_pulse_in_flight``
+   * - DG24
+     - The late floor forgets the cascade FIFO at a rise of ``ENABLE``. An upstream single x lies
+       ahead of the local watermark and waits in the FIFO while ``ENABLE`` is cleared and set
+       again, which is the case that the FIFO term of L is for. The restarted upstream digitizer
+       sends a heartbeat and a single y below x. Only singles since the rise count, and A does not
+       count for ``CASCADE_SKEW`` after the activation, so L is the first new heartbeat and y is
+       written behind x. The link sends y after x, below x and below the heartbeats sent while it
+       waited. A local single held in the output buffer across the rise by a stalled link meets
+       the same with an upstream digitizer that lags by more than ``CASCADE_SKEW``.
+     - serious
+     - A rise of ``ENABLE`` clears the terms of L only once no single written to the FIFO or
+       released by the merge before the rise is still waiting to be sent. Until then a single
+       below such a one is dropped as late.
+     - ``cascade_reenable_fifo``
+   * - DG25
+     - The shape check flags a clipped pulse. An isolated pulse of the testbench shape at 5,000
+       counts over a baseline of 200 is clipped at 3,895, which lowers P by a fifth and S by a few
+       percent, and 16 S > R P + 16 M holds at the recommended R of 206 and M of 1,000. Every
+       isolated pulse clipped that far is flagged, counted as flagged beside saturated, and
+       dropped in reject mode as piled up.
+     - minor
+     - The shape check does not apply to a saturated pulse, whose peak is clipped. It is still
+       counted as saturated, and the edge rules still flag it.
+     - ``shape_saturated``
+   * - DG26
+     - A small second pulse after the gate is lost without a count. At the recommended settings a
+       pulse of 2 or 3 times the threshold comes 30 to 41 samples after a 2,000-count pulse. It
+       lands after the gate (g = t + 29), while the first pulse's tail keeps the trigger disarmed
+       (above 48 counts until about 40 samples after its onset, then ``REARM_HOLD``). Its
+       differentiator rises by less than its own amplitude, below the ``PILEUP`` of 256, so
+       neither rule 2 nor rule 4 starts it, and the shape check sums only the gate. The first
+       pulse completes unflagged and the second counts neither a trigger nor a pile-up loss, in
+       every such pair. The target test uses separations of 4 to 12 samples and ``INSPECT`` only,
+       so it does not see this range.
+     - serious
+     - After the gate of a pulse in progress, while the trigger is disarmed, a rise of s by
+       ``THRESHOLD`` or more above its lowest value since the gate counts as a second edge under
+       rule 4. A tail that only decays does not rise above its own minimum, and the rate at which
+       its photoelectron noise does so must be measured with the pile-up sweep before the rule is
+       taken.
+     - ``pileup_tail_small``
+   * - DG27
+     - A pulse started by rule 4 can take the crossing of the pulse it ends. Its window starts at
+       n - 3, and with a short gate the first pulse's crossing m1 can lie at n - 3 or later. With
+       ``GATE`` 8, ``PRE`` 2, D 2 and F 8, a 1,000-count pulse triggers at t and crosses at t + 3,
+       its gate ends at t + 5, and a 1,200-count pulse 5 to 7 samples behind it gives an edge at
+       t + 6. The second window runs from t + 3 and finds the same crossing first, so both singles
+       carry one time and a coincidence partner sees a triple. Because m1 is the first crossing of
+       a window that covers n - 3 to m1 - 1, a later pulse of a channel never gets an earlier
+       crossing, and the two records that the plan says can leave out of time order are in fact
+       this duplicate.
+     - minor
+     - The window of a pulse started by rule 4 begins at the later of n - 3 and m1 + 1. The
+       records of a channel are then in strict time order, and the sentence on records out of
+       order is dropped.
+     - ``pileup_shared_crossing``

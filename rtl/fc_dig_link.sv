@@ -225,6 +225,6 @@ module fc_dig_link
   `FC_COVER(link_heartbeat_at_stall, tvalid_q && !link_tready_i && heartbeat_q && buffer_valid)
   `FC_COVER(link_heartbeat_merged, due && waiting_q)
   `FC_COVER(link_bridge, send_heartbeat && far_ahead)
-  `FC_COVER(link_full_at_stall, 32'(buffer_count) == OutputDepth && tvalid_q && !link_tready_i)
+  `FC_COVER(link_full_at_stall, 32'(buffer_count) == Depth && tvalid_q && !link_tready_i)
 
 endmodule

@@ -24,7 +24,10 @@ channels=${channels:-64}
 
 model=$(ls dv/dig/model/*.cpp 2>/dev/null | grep -v selftest || true)
 
-verilator --cc --exe --build --assert -O2 -j "$jobs" --output-groups 0 ${PARAMS:-} ${EXTRA_VERILATOR_ARGS:-} \
+# Functions are split because gcc takes twice as long over the unsplit ones of the 64-channel
+# model. The runs are no slower.
+verilator --cc --exe --build --assert -O2 -j "$jobs" --output-groups 0 --output-split-cfuncs 500 \
+  ${PARAMS:-} ${EXTRA_VERILATOR_ARGS:-} \
   --top-module fc_dig -Mdir "$out/obj" -o "$out/fc_dig_tb" \
   +incdir+rtl \
   -CFLAGS "-std=c++17 -O2 -DVL_USER_STOP -DFC_DIG_CHANNELS=$channels -I$repo/dv/dig/tb -I$repo/dv/dig/model -I$repo/sw" \

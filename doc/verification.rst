@@ -650,11 +650,11 @@ The digitizer's figure is taken over the ``ch8`` entries of ``dv/tests/cases/dig
 unit testbenches. Its ``default`` (64 channels) and ``ch16`` entries run on plain builds and are not
 counted. A Verilator build of 64 channels holds exactly the line, branch and cover points of an
 8-channel build, by file and line, because the channel count only changes the number of instances,
-so the 64-channel runs could add hits but no point. The eight ``targets_pileup_*`` runs miss their
-target (*Fuchu-CDU*, section Known issues) but end normally and leave their data, so they are
-counted. The unit testbenches add cover points only: the channel bench, the 8-channel build of the
-interpolation bench and the order bench (sort, cascade and link) write them, and the 64-channel
-interpolation bench and the divider bench do not.
+so the 64-channel runs could add hits but no point. A failing ``ch8`` run still ends normally and
+leaves its data, so it is counted, and the passing runs alone give the same figures. The unit
+testbenches add cover points only: the channel bench, the 8-channel build of the interpolation bench
+and the order bench (sort, cascade and link) write them, and the 64-channel interpolation bench and
+the divider bench do not.
 
 .. list-table::
    :header-rows: 1
@@ -663,10 +663,10 @@ interpolation bench and the divider bench do not.
      - result
      - target
    * - lines of ``rtl/fc_dig.f``
-     - 92.7 % (519 of 560)
+     - 92.9 % (535 of 576)
      - 90 %
    * - branches
-     - 99.6 % (271 of 272)
+     - 99.6 % (283 of 284)
      - 90 %
    * - cover points
      - 56 of 57 hit, 1 waived
@@ -734,6 +734,11 @@ One point is waived. ``fc_dig_sort.sort_wait_behind_release`` needs a single bel
 sort has already released. Only a time load or a lowered ``TIME_OFFSET`` made while singles of the
 previous run are still in the sort can bring one, and the software sequence of *Digitizer
 interface* (section Time) rules that out, because the link would then go backward.
+
+In ``make ci`` the digitizer's coverage adds about 70 CPU seconds to the test lane over plain builds
+of the same runs: 22 for the instrumented ``ch8`` build, 27 for the ``ch8`` runs (79 of them when
+measured), 19 for the cover points of the unit testbenches and 2 for the report. Each part was
+measured alone, with the compiler cache off.
 
 Gate-level simulation
 ---------------------

@@ -7,7 +7,12 @@ module fc_cdu
     parameter int unsigned HistCacheLines = HistLines,
     parameter int unsigned HistMaxFills = 24,
     parameter int unsigned HistPendingDepth = 32,
-    parameter int unsigned HistInputDepth = 16
+    parameter int unsigned HistInputDepth = 16,
+    parameter int unsigned HistQueueDepth = 4,
+    parameter int unsigned CoincGroupMax = fc_coinc_pkg::GroupMaxDefault,
+    parameter int unsigned CoincHistDepth = fc_coinc_pkg::HistDepthDefault,
+    parameter int unsigned CoincFovModules = Modules,
+    parameter int unsigned LorSpanEntries = SpanEntries
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -271,7 +276,10 @@ module fc_cdu
   );
 
   fc_coinc #(
-      .DelayedEn(DelayedEn)
+      .DelayedEn (DelayedEn),
+      .GroupMax  (CoincGroupMax),
+      .HistDepth (CoincHistDepth),
+      .FovModules(CoincFovModules)
   ) u_coinc (
       .clk_i               (clk_i),
       .rst_ni              (rst_n),
@@ -294,7 +302,9 @@ module fc_cdu
       .fov_read_o          (fov_read)
   );
 
-  fc_lor u_lor (
+  fc_lor #(
+      .SpanTableEntries(LorSpanEntries)
+  ) u_lor (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
       .in_valid_i     (event_valid),
@@ -350,7 +360,8 @@ module fc_cdu
         .Lines       (HistCacheLines),
         .MaxFills    (HistMaxFills),
         .PendingDepth(HistPendingDepth),
-        .InputDepth  (HistInputDepth)
+        .InputDepth  (HistInputDepth),
+        .QueueDepth  (HistQueueDepth)
     ) u_hist (
         .clk_i        (clk_i),
         .rst_ni       (rst_n),

@@ -651,10 +651,11 @@ unit testbenches. Its ``default`` (64 channels) and ``ch16`` entries run on plai
 counted. A Verilator build of 64 channels holds exactly the line, branch and cover points of an
 8-channel build, by file and line, because the channel count only changes the number of instances,
 so the 64-channel runs could add hits but no point. A failing ``ch8`` run still ends normally and
-leaves its data, so it is counted, and the passing runs alone give the same figures. The unit
-testbenches add cover points only: the channel bench, the 8-channel build of the interpolation bench
-and the order bench (sort, cascade and link) write them, and the 64-channel interpolation bench and
-the divider bench do not.
+leaves its data, so it is counted. The passing runs alone give the same line and branch figures and
+miss one more cover point, ``fc_dig_cascade.casc_restart_waiting``, which only the failing
+``cascade_reenable_fifo`` runs reach. The unit testbenches add cover points only: the channel
+bench, the 8-channel build of the interpolation bench and the order bench (sort, cascade and link)
+write them, and the 64-channel interpolation bench and the divider bench do not.
 
 .. list-table::
    :header-rows: 1
@@ -663,13 +664,13 @@ the divider bench do not.
      - result
      - target
    * - lines of ``rtl/fc_dig.f``
-     - 92.9 % (535 of 576)
+     - 93.0 % (545 of 586)
      - 90 %
    * - branches
-     - 99.6 % (283 of 284)
+     - 99.7 % (289 of 290)
      - 90 %
    * - cover points
-     - 56 of 57 hit, 1 waived
+     - 60 of 61 hit, 1 waived
      - every point hit or waived
 
 The figures were measured with ``make coverage BLOCK=dig``. The lines and the branch that no run
@@ -707,8 +708,8 @@ The test plan's cover points are the following.
      - ``fc_dig_channel.cov_state_idle``, ``cov_state_gate``, ``cov_state_tail``
    * - each pile-up table row
      - ``fc_dig_channel.cov_pileup_in_gate``, ``cov_trigger_in_gate``, ``cov_pileup_after_gate``,
-       ``cov_trigger_after_gate``, ``cov_pileup_after_inspect``, ``cov_start_on_tail``,
-       ``cov_shape_flag``
+       ``cov_trigger_after_gate``, ``cov_tail_edge``, ``cov_pileup_after_inspect``,
+       ``cov_start_on_tail``, ``cov_shape_flag``
    * - trigger without a crossing, queue full, pile-up loss, reject mode
      - ``fc_dig_channel.cov_no_crossing``, ``cov_flagged_no_crossing``, ``cov_queue_full``,
        ``cov_pileup_loss``, ``cov_reject``

@@ -46,6 +46,12 @@ Bench::Bench(uint64_t seed) : h(seed), apb(h), model(kChannels) {
     (record.heartbeat ? link_heartbeats : link_singles).push_back(record);
     link_time_valid_ = true;
     link_time_ = record.time;
+    if (!record.heartbeat && carry_certain_ && !dig::time_before(record.time, carry_low_))
+      carry_certain_ = false;
+    if (carry_ && link_singles.size() >= carry_until_) {
+      carry_ = false;
+      carry_certain_ = false;
+    }
   };
   h.module_time = [this](uint64_t cycle) { return module_time(cycle); };
 }
@@ -67,6 +73,8 @@ void Bench::reset(unsigned cycles_low) {
   next_event_ = 0;
   time_ = TimeBase();
   link_time_valid_ = false;
+  carry_ = false;
+  carry_certain_ = false;
   expected_irq_ = 0;
   model.reset();
   h.checker.check_spacing = false;
@@ -107,6 +115,17 @@ void Bench::process(const PendingCycle& pending) {
   if (link_time_valid_ && (!floor_valid || dig::time_before(high, link_time_))) high = link_time_;
   high = (high + band) & dig::kTimeMask;
   bool late_known = floor_valid || link_time_valid_;
+  if (carry_) {
+    bool low_known = late_known;
+    if (carry_certain_) {
+      if (!low_known || dig::time_before(low, carry_low_)) low = carry_low_;
+      low_known = true;
+    }
+    if (!late_known || dig::time_before(high, carry_high_)) high = carry_high_;
+    // with nothing certain, every single below the carried terms may be late
+    if (!low_known) low = (high - (uint64_t{1} << 40)) & dig::kTimeMask;
+    late_known = true;
+  }
   for (uint64_t data : pending.cascade) model.cascade_beat(data, late_known, low, high);
 
   bool was_active = model.cascade_active();
@@ -123,6 +142,32 @@ void Bench::process(const PendingCycle& pending) {
   h.checker.check_spacing = model.settings.enable && !term_unknown && !held;
 
   time_.counter = next;
+}
+
+// A rise of ENABLE clears the late floor's terms only once every single written to the cascade
+// FIFO or released by the merge before it has been sent. While the last upstream single written
+// is unsent, the floor is at least that single and the last beat sent. Until every single expected
+// by then has been sent, the floor may be as high as the latest of them.
+void Bench::carry_late_floor() {
+  carry_ = false;
+  carry_certain_ = false;
+  std::vector<dig::Single> expected = model.expected();
+  if (link_singles.size() >= expected.size()) return;
+  carry_ = true;
+  carry_until_ = expected.size();
+  carry_high_ = link_time_valid_ ? link_time_ : expected.front().time;
+  for (size_t i = link_singles.size(); i < expected.size(); i++)
+    if (dig::time_before(carry_high_, expected[i].time)) carry_high_ = expected[i].time;
+  carry_high_ = (carry_high_ + 1) & dig::kTimeMask;
+  if (model.upstream.empty()) return;
+  const dig::Single& last = model.upstream.back();
+  bool sent = std::any_of(link_singles.begin(), link_singles.end(), [&](const LinkRecord& record) {
+    return !dig::time_before(record.time, last.time);
+  });
+  if (sent) return;
+  carry_certain_ = true;
+  carry_low_ = last.time;
+  if (link_time_valid_ && dig::time_before(carry_low_, link_time_)) carry_low_ = link_time_;
 }
 
 void Bench::apply(const Event& event, uint64_t raw) {
@@ -154,6 +199,7 @@ void Bench::apply(const Event& event, uint64_t raw) {
     case FC_DIG_CONTROL:
       // every rise of ENABLE starts a new reference on the link
       if ((v & FC_DIG_CONTROL_ENABLE_MASK) && !s.enable) {
+        carry_late_floor();
         h.checker.restart();
         link_time_valid_ = false;
       }
@@ -188,6 +234,7 @@ void Bench::apply(const Event& event, uint64_t raw) {
       s.cfd_delay = (v & FC_DIG_CFD_DELAY_MASK) >> FC_DIG_CFD_DELAY_SHIFT;
       s.cfd_fraction = (v & FC_DIG_CFD_FRACTION_MASK) >> FC_DIG_CFD_FRACTION_SHIFT;
       s.pileup_delay = (v & FC_DIG_CFD_PILEUP_DELAY_MASK) >> FC_DIG_CFD_PILEUP_DELAY_SHIFT;
+      s.cfd_arm = (v & FC_DIG_CFD_ARM_MASK) >> FC_DIG_CFD_ARM_SHIFT;
       break;
     case FC_DIG_PULSE:
       s.gate = (v & FC_DIG_PULSE_GATE_MASK) >> FC_DIG_PULSE_GATE_SHIFT;
@@ -238,7 +285,7 @@ void Bench::write_settings(const dig::Settings& s) {
   write(FC_DIG_TIME_OFFSET, static_cast<uint32_t>(s.time_offset));
   write(FC_DIG_CASCADE_SKEW, s.cascade_skew);
   write(FC_DIG_HEARTBEAT, s.heartbeat_interval);
-  write(FC_DIG_CFD, s.cfd_delay | s.cfd_fraction << 4 | s.pileup_delay << 8);
+  write(FC_DIG_CFD, s.cfd_delay | s.cfd_fraction << 4 | s.pileup_delay << 8 | s.cfd_arm << FC_DIG_CFD_ARM_SHIFT);
   write(FC_DIG_PULSE, s.gate | s.pre << 8 | s.inspect << 16);
   write(FC_DIG_HYSTERESIS, s.hysteresis | s.rearm_hold << FC_DIG_HYSTERESIS_REARM_HOLD_SHIFT);
   write(FC_DIG_PILEUP, s.pileup_threshold | (s.pileup_reject ? FC_DIG_PILEUP_REJECT_MASK : 0));
@@ -387,6 +434,8 @@ std::string Bench::finish(const CheckOptions& options) {
 
 void Bench::new_segment() {
   earlier_heartbeats_ += link_heartbeats.size();
+  carry_ = false;
+  carry_certain_ = false;
   link_singles.clear();
   link_heartbeats.clear();
   model.records.clear();

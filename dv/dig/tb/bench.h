@@ -121,6 +121,7 @@ class Bench {
   };
 
   void process(const PendingCycle& pending);
+  void carry_late_floor();
   void apply(const Event& event, uint64_t raw);
 
   std::vector<PendingCycle> pending_;
@@ -138,6 +139,13 @@ class Bench {
   uint64_t link_time_ = 0;
   std::vector<std::pair<uint64_t, uint64_t>> times_;
   uint64_t cascade_start_ = 0;
+  // late floor terms carried across a rise of ENABLE, certain up to carry_low_ while the last
+  // upstream single written before the rise is unsent, possible up to carry_high_
+  bool carry_ = false;
+  bool carry_certain_ = false;
+  uint64_t carry_low_ = 0;
+  uint64_t carry_high_ = 0;
+  size_t carry_until_ = 0;
   uint32_t expected_irq_ = 0;
 };
 

@@ -57,6 +57,7 @@ class SipmSamples : public SampleSource {
 struct Setup {
   unsigned cfd_delay = 2;
   unsigned cfd_fraction = 8;
+  unsigned cfd_arm = 0;
   unsigned pileup_delay = 1;
   unsigned gate = 32;
   unsigned pre = 2;
@@ -143,11 +144,12 @@ class TargetBench {
 
     write(FC_DIG_CFD,
           setup.cfd_delay << FC_DIG_CFD_DELAY_SHIFT | setup.cfd_fraction << FC_DIG_CFD_FRACTION_SHIFT |
-              setup.pileup_delay << FC_DIG_CFD_PILEUP_DELAY_SHIFT,
+              setup.pileup_delay << FC_DIG_CFD_PILEUP_DELAY_SHIFT | setup.cfd_arm << FC_DIG_CFD_ARM_SHIFT,
           [this](dig::Model& model) {
             model.settings.cfd_delay = setup.cfd_delay;
             model.settings.cfd_fraction = setup.cfd_fraction;
             model.settings.pileup_delay = setup.pileup_delay;
+            model.settings.cfd_arm = setup.cfd_arm;
           });
     write(FC_DIG_PULSE,
           setup.gate << FC_DIG_PULSE_GATE_SHIFT | setup.pre << FC_DIG_PULSE_PRE_SHIFT |
@@ -289,6 +291,34 @@ std::string heartbeat_figures(const TargetBench& bench, const char* label) {
                 "all, largest time step %.1f ns",
                 label, bench.heartbeats.size(), bench.h.checker.max_spacing_ready * kNsPerCycle,
                 bench.h.checker.max_spacing * kNsPerCycle, largest_step / 64.0);
+}
+
+// one pulse of the source spectrum on every channel in each round, at random phase, from lead_ns
+// ahead; returns the time by which the last one has left the channels
+double place_isolated(TargetBench& bench, std::mt19937_64& rng, int rounds, int spacing, double lead_ns) {
+  std::uniform_real_distribution<double> uniform(0.0, 1.0);
+  double base = bench.now_ns() + lead_ns;
+  for (int round = 0; round < rounds; round++) {
+    for (int channel = 0; channel < kChannels; channel++) {
+      double cycle = round * spacing + channel * static_cast<double>(spacing) / kChannels + uniform(rng);
+      bench.physics.add_pulse(channel, base + cycle * kNsPerCycle, photopeak_or_scatter(rng));
+    }
+  }
+  return base + (rounds + 2) * spacing * kNsPerCycle;
+}
+
+// the recommended pile-up settings at a delay, with the offset that cancels the crossing delay
+Setup recommended(const TargetBench& bench, unsigned delay) {
+  Setup setup;
+  setup.cfd_delay = delay;
+  setup.pileup_delay = 2;
+  setup.pileup_threshold = 256;
+  setup.rearm_hold = 3;
+  setup.shape_ratio = 206;
+  setup.shape_margin = 1000;
+  double crossing_ns = bench.physics.shape().cfd_crossing_ns(static_cast<int>(delay), static_cast<int>(setup.cfd_fraction));
+  setup.time_offset = -static_cast<int32_t>(std::lround(64.0 * crossing_ns));
+  return setup;
 }
 
 // flagged share of single pulses in the reference model alone, for the threshold rule below
@@ -583,6 +613,76 @@ std::string timing_test(const TestArgs& args) {
   return text;
 }
 
+// Noisy pulses of the source spectrum at the recommended settings, with D taken from the seed. Every
+// pulse must leave one single, equal to the model's, and the singles are timed against the true
+// pulses. Before the arming level, a sign change of c on the baseline noise timed most of them one
+// or two samples early. The identity table leaves an interpolation error of a few hundred ps, so a
+// small share lies beyond 1 ns.
+std::string timing_noisy_test(const TestArgs& args) {
+  constexpr int kRounds = 250;
+  constexpr int kSpacing = 100;
+  constexpr double kMistimedPs = 1000;
+  constexpr double kMistimedShare = 2.0;
+  constexpr double kSamplePs = 4000;
+
+  TargetBench bench(args.seed, sipm::Settings());
+  Setup setup = recommended(bench, static_cast<unsigned>(1 + (args.seed - 1) % 8));
+  setup.cfd_arm = 128;
+  bench.start(setup);
+
+  std::mt19937_64 rng(args.seed ^ 0x0153ull);
+  bench.run_until(place_isolated(bench, rng, kRounds, kSpacing, 200));
+  Counts counts = bench.snapshot();
+
+  double crossing_ns = bench.physics.shape().cfd_crossing_ns(static_cast<int>(setup.cfd_delay),
+                                                              static_cast<int>(setup.cfd_fraction));
+  std::vector<std::vector<double>> truth(kChannels);
+  for (const auto& pulse : bench.physics.truth())
+    truth[pulse.channel].push_back(bench.time_at(pulse.onset_ns + crossing_ns) + setup.time_offset);
+  for (auto& list : truth) std::sort(list.begin(), list.end());
+
+  std::multiset<SingleKey> unmatched;
+  for (const dig::Single& single : bench.reference.local)
+    unmatched.insert(SingleKey{single.time, single.local, single.energy, single.pileup});
+  uint64_t unexpected = 0;
+  uint64_t mistimed = 0;
+  uint64_t early = 0;
+  double worst = 0;
+  for (const LinkRecord& record : bench.singles) {
+    auto found = unmatched.find(key_of(record.time, record.data));
+    if (found == unmatched.end()) {
+      unexpected++;
+    } else {
+      unmatched.erase(found);
+    }
+    unsigned channel = beat::local_index(record.data);
+    if (channel >= static_cast<unsigned>(kChannels)) fail("single of an unknown crystal");
+    const auto& list = truth[channel];
+    double time = static_cast<double>(record.time);
+    auto next = std::lower_bound(list.begin(), list.end(), time);
+    auto best = next;
+    if (next == list.end() || (next != list.begin() && time - *std::prev(next) < *next - time)) best = std::prev(next);
+    double error = (time - *best) * kLsbPs;
+    mistimed += std::fabs(error) > kMistimedPs;
+    early += error < -kSamplePs;
+    if (std::fabs(error) > std::fabs(worst)) worst = error;
+  }
+
+  size_t pulses = bench.physics.truth().size();
+  double share = bench.singles.empty() ? 100.0 : 100.0 * static_cast<double>(mistimed) / static_cast<double>(bench.singles.size());
+  bool pass = bench.singles.size() == pulses && share <= kMistimedShare && early == 0;
+  std::string text = format("noisy timing D=%u F=%u CFD_ARM=%u: %zu singles for %zu pulses, %.2f%% more than 1 ns from "
+                            "the true time (at most %.1f%%), %" PRIu64 " more than a sample early, worst %.0f ps; "
+                            "%" PRIu64 " unexpected and %zu missing against the model: %s",
+                            setup.cfd_delay, setup.cfd_fraction, setup.cfd_arm, bench.singles.size(), pulses, share,
+                            kMistimedShare, early, worst, unexpected, unmatched.size(), pass ? "pass" : "miss");
+  figure(text);
+  require_counters(counts);
+  if (unexpected || !unmatched.empty()) fail("link singles differ from the model");
+  if (!pass) fail("noisy pulses mistimed or lost");
+  return text;
+}
+
 // Isolated pulses flagged by the rule with a one-sample re-arm at E 1 and PILEUP 160, in 8,000
 // pulses of the source spectrum. The target allows no more.
 constexpr double kIsolatedFlaggedBefore = 1.25;
@@ -595,15 +695,8 @@ std::string pileup_test(const TestArgs& args, unsigned delay) {
   constexpr int kIsolated = 2000;
 
   TargetBench bench(args.seed, sipm::Settings());
-  Setup setup;
-  setup.cfd_delay = delay;
-  setup.pileup_delay = 2;
-  setup.pileup_threshold = 256;
-  setup.rearm_hold = 3;
-  setup.shape_ratio = 206;
-  setup.shape_margin = 1000;
+  Setup setup = recommended(bench, delay);
   double crossing_ns = bench.physics.shape().cfd_crossing_ns(static_cast<int>(delay), static_cast<int>(setup.cfd_fraction));
-  setup.time_offset = -static_cast<int32_t>(std::lround(64.0 * crossing_ns));
   bench.start(setup);
 
   struct Point {
@@ -766,15 +859,7 @@ std::string latency_test(const TestArgs& args) {
   bench.start(setup);
 
   std::mt19937_64 rng(args.seed ^ 0x1a7eull);
-  std::uniform_real_distribution<double> uniform(0.0, 1.0);
-  double base = bench.now_ns() + 400;
-  for (int round = 0; round < kRounds; round++) {
-    for (int channel = 0; channel < kChannels; channel++) {
-      double cycle = round * kSpacing + channel * static_cast<double>(kSpacing) / kChannels + uniform(rng);
-      bench.physics.add_pulse(channel, base + cycle * kNsPerCycle, photopeak_or_scatter(rng));
-    }
-  }
-  bench.run_until(base + (kRounds + 2) * kSpacing * kNsPerCycle);
+  bench.run_until(place_isolated(bench, rng, kRounds, kSpacing, 400));
 
   // the identity table leaves T(m - 1) in the upper bits of time less the offset
   const uint64_t bound = setup.inspect + 36;
@@ -852,6 +937,7 @@ std::string heartbeat_test(const TestArgs& args) {
 const TestRegistration kRateHot("targets_rate_hot", [](const TestArgs& args) { return rate_test(args, true); });
 const TestRegistration kRateSpread("targets_rate_spread", [](const TestArgs& args) { return rate_test(args, false); });
 const TestRegistration kTiming("targets_timing", timing_test);
+const TestRegistration kTimingNoisy("targets_timing_noisy", timing_noisy_test);
 const TestRegistration kLatency("targets_latency", latency_test);
 const TestRegistration kHeartbeat("targets_heartbeat", heartbeat_test);
 const TestRegistration kTailRetrigger("pileup_tail_retrigger", tail_retrigger_test);

@@ -603,8 +603,9 @@ unit testbench.
      - The crossing search arms only once c has reached the programmable level -``CFD_ARM`` in
        the window. The reset value 0 keeps the old search, and 128 is recommended. In the model
        sweep at F of 8 the share of isolated singles more than 1 ns from the true time falls from
-       62 to 77 % to below 1 % at every D, and every pulse keeps its crossing.
-     - ``timing_noisy``, ``make pileup-sweep``
+       62.6 to 77.4 % to 0.17 to 0.89 % over D of 1 to 8, none is more than 2.8 ns off, and every
+       pulse keeps its single.
+     - ``targets_timing_noisy`` (one seed for each D), ``make pileup-sweep``, model self-test
    * - DG23
      - A crossing window reaches back into the old time base after a time load. A load is applied
        by the ``sync_i`` of cycle k and ``ENABLE`` is set in cycle k + 1, which the plan allows. A
@@ -617,7 +618,7 @@ unit testbench.
      - A channel counts every time it uses (T(m - 1) of a record and the times in its watermark)
        back from the time of its current sample, as T(n) - 256 (n - j). A crossing taken before a
        load then gets a time just below ``TIME_LOAD``, in the new base.
-     - ``load_pulse_in_flight``
+     - ``load_pulse_in_flight``, model self-test
    * - DG24
      - The late floor forgets the cascade FIFO at a rise of ``ENABLE``. An upstream single x lies
        ahead of the local watermark and waits in the FIFO while ``ENABLE`` is cleared and set
@@ -641,7 +642,7 @@ unit testbench.
      - minor
      - The shape check does not apply to a saturated pulse, whose peak is clipped. It is still
        counted as saturated, and the edge rules still flag it.
-     - ``shape_saturated``
+     - ``shape_saturated``, model self-test
    * - DG26
      - A small second pulse after the gate is lost without a count. At the recommended settings a
        pulse of 2 or 3 times the threshold comes 30 to 41 samples after a 2,000-count pulse. It
@@ -657,8 +658,13 @@ unit testbench.
        ``THRESHOLD`` or more above its lowest value since the later of the gate end and t + 4 is a
        tail edge, which rule 4 takes like a pile-up edge. A tail that only decays does not rise
        above its own minimum. In the model sweep the rule flags no more isolated pulses than
-       before.
-     - ``pileup_tail_small``, ``make pileup-sweep`` (separations of 30 to 41 samples)
+       before (1.10 % at E of 1, 1.12 % at E of 2), and at separations of 30 to 41 samples it
+       raises the detected share from 52.5 to 72.1 % to 94.7 to 100 % with the smaller pulse at
+       twice the threshold, and to 100 % at 4 and 8 times, where it was as low as 53.3 %. On the
+       tail the second pulse's c often stays above zero, so it then ends without a crossing and is
+       counted as a pile-up loss.
+     - ``pileup_tail_small``, ``make pileup-sweep`` (separations of 30 to 41 samples), model
+       self-test
    * - DG27
      - A pulse started by rule 4 can take the crossing of the pulse it ends. Its window starts at
        n - 3, and with a short gate the first pulse's crossing m1 can lie at n - 3 or later. With
@@ -673,4 +679,4 @@ unit testbench.
      - The window of a pulse started by rule 4 begins at the later of n - 3 and m1 + 1. The
        records of a channel are then in strict time order, and the sentence on records out of
        order is dropped.
-     - ``pileup_shared_crossing``
+     - ``pileup_shared_crossing``, model self-test

@@ -258,6 +258,7 @@ so the rise clears the last three terms of L. The clear waits until every single
 to the FIFO or released by the merge before the rise has been sent on the link. Until then the
 terms are kept and go on rising, so an upstream single below one that still waits is dropped as
 late rather than sent after it.
+
 While the upstream digitizer keeps up, L stays below its singles. L can only be predicted exactly
 from the ports while the output buffer is empty, and tests that aim at the late rule place the
 upstream singles well clear of it.

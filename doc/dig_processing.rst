@@ -233,6 +233,37 @@ any sample phase. At D of 1 a pulse within about 10 % of the threshold does not 
 counts as a trigger without a crossing. With A of 0, c changes sign on the baseline noise in the
 samples before the pulse, and most singles are then timed one or two samples early.
 
+The table gives the reference model's results at these settings for F of 8, D of 1 to 8 and E of 1
+and 2, measured by ``make pileup-sweep`` (seed 1, 8,000 isolated pulses of the source spectrum and
+1,000 pairs a point, the fine-time table at its identity). The column for A of 0 is the same run with
+``SWEEP="--arm 0"``. A pair counts as detected when the first pulse's single is flagged or its
+window counts a pile-up loss.
+
+.. list-table::
+   :header-rows: 1
+
+   * - result
+     - ``CFD_ARM`` 128
+     - ``CFD_ARM`` 0
+   * - isolated singles more than 1 ns from the true time
+     - 0.17 to 0.89 %
+     - 62.6 to 77.4 %
+   * - isolated singles more than 6 ns early
+     - none
+     - 62.2 to 77.4 %
+   * - isolated pulses without a single
+     - none
+     - none
+   * - isolated pulses flagged
+     - 1.10 to 1.12 %
+     - 1.10 to 1.12 %
+   * - pairs 30 to 41 samples apart detected, smaller pulse at 2, 4 and 8 times the threshold
+     - 94.7 to 100 %, 100 %, 100 %
+     - 94.7 to 100 %, 100 %, 100 %
+
+At ``CFD_ARM`` of 128 no isolated single lies more than 2.8 ns from the true time, so none takes a
+crossing a sample early.
+
 Completion
 ~~~~~~~~~~
 

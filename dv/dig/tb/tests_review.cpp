@@ -552,8 +552,9 @@ void run_pairs(Bench& bench, std::mt19937_64& rng, int rounds, uint64_t spacing,
 
 // A pulse of 2 or 3 times the threshold 30 to 41 samples after a 2,000-count pulse, at the
 // recommended pile-up settings. It lands after the gate, on a tail that keeps the trigger disarmed,
-// and its own differentiator stays below PILEUP. Either pulse of the pair may be lost, but not
-// without a count, and the first one's single must not leave unflagged.
+// and its own differentiator stays below PILEUP. The first one's single must not leave unflagged,
+// and the second must start a pulse of its own. On the tail its c often stays above zero, so that
+// pulse may end without a crossing, and is then counted as a pile-up loss as well.
 std::string test_pileup_tail_small(const TestArgs& args) {
   Bench bench(args.seed);
   std::mt19937_64 rng(args.seed);
@@ -570,10 +571,14 @@ std::string test_pileup_tail_small(const TestArgs& args) {
   for (int channel = 0; channel < channels; channel++) {
     std::string name = channel_text(channel);
     const dig::ChannelCounts& counts = bench.counts.channel[channel];
-    uint64_t accounted = counts[dig::kTriggers] + counts[dig::kPileupLoss];
-    expect(accounted == 2 * rounds, name + "accounted for " + std::to_string(accounted) + " of " +
-                                        std::to_string(2 * rounds) +
-                                        " pulses as triggers or pile-up losses");
+    expect(counts[dig::kTriggers] == 2 * rounds,
+           name + "started " + std::to_string(counts[dig::kTriggers]) + " of " +
+               std::to_string(2 * rounds) + " pulses");
+    uint64_t accounted = counts[dig::kSent] + counts[dig::kPileupLoss] + counts[dig::kNoCrossing];
+    expect(accounted == counts[dig::kTriggers],
+           name + "accounted for " + std::to_string(accounted) + " of " +
+               std::to_string(counts[dig::kTriggers]) +
+               " started pulses as singles, pile-up losses or triggers without a crossing");
   }
   for (const LinkRecord& single : bench.link_singles)
     expect(beat::pileup(single.data), "single of crystal " +

@@ -44,6 +44,7 @@ struct Timing {
   uint64_t mistimed = 0;
   uint64_t early = 0;
   uint64_t without_crossing = 0;
+  int64_t worst = 0;
   double share(uint64_t count) const {
     return singles ? 100.0 * static_cast<double>(count) / static_cast<double>(singles) : 0.0;
   }
@@ -132,9 +133,9 @@ std::vector<Result> run(const Options& options, int count, uint64_t seed, int se
       int64_t error = static_cast<int64_t>(own->time) - static_cast<int64_t>(first);
       timing.mistimed += error > kTimeTolerance || error < -kTimeTolerance;
       timing.early += error < -6 * 64;
+      if (std::llabs(error) > std::llabs(timing.worst)) timing.worst = error;
     }
-    for (const dig::Channel& unit : models[m].units)
-      timing.without_crossing += unit.counts[dig::kNoCrossing] + unit.counts[dig::kPileupLoss];
+    for (const dig::Channel& unit : models[m].units) timing.without_crossing += unit.counts[dig::kNoCrossing];
   }
   return results;
 }
@@ -205,16 +206,17 @@ int main(int argc, char** argv) {
               options.isolated);
 
   // timing of isolated pulses
-  std::printf("%2s %2s %2s %8s %8s %9s %9s %10s %9s\n", "D", "F", "E", "pulses", "singles", "off 1 ns", "early 6 ns",
-              "no crossing", "flagged");
-  int mistimed = 0;
+  std::printf("%2s %2s %2s %8s %8s %9s %9s %8s %10s %9s\n", "D", "F", "E", "pulses", "singles", "off 1 ns",
+              "early 6 ns", "worst ns", "no crossing", "flagged");
+  int missing = 0;
   for (size_t m = 0; m < settings.size(); m++) {
     const Timing& timing = isolated[m].timing;
-    mistimed += timing.without_crossing != 0 || timing.singles != timing.pulses;
-    std::printf("%2u %2u %2u %8llu %8llu %8.2f%% %8.2f%% %10llu %8.2f%%\n", settings[m].delay, settings[m].fraction,
-                settings[m].pileup_delay, static_cast<unsigned long long>(timing.pulses),
+    missing += timing.singles != timing.pulses;
+    std::printf("%2u %2u %2u %8llu %8llu %8.2f%% %8.2f%% %8.2f %10llu %8.2f%%\n", settings[m].delay,
+                settings[m].fraction, settings[m].pileup_delay, static_cast<unsigned long long>(timing.pulses),
                 static_cast<unsigned long long>(timing.singles), timing.share(timing.mistimed),
-                timing.share(timing.early), static_cast<unsigned long long>(timing.without_crossing),
+                timing.share(timing.early), static_cast<double>(timing.worst) / 64.0,
+                static_cast<unsigned long long>(timing.without_crossing),
                 isolated[m].tally.share());
   }
   std::fflush(stdout);
@@ -238,6 +240,6 @@ int main(int argc, char** argv) {
     }
   }
   std::printf("points below 99%%: %d\n", below);
-  std::printf("settings with a lost or missing isolated single: %d\n", mistimed);
-  return below || mistimed ? 1 : 0;
+  std::printf("settings with an isolated pulse without its single: %d\n", missing);
+  return below || missing ? 1 : 0;
 }

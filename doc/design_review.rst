@@ -601,10 +601,11 @@ unit testbench.
        where the pairs that seemed to leave no single at D of 6 to 8 had gone.
      - serious
      - The crossing search arms only once c has reached the programmable level -``CFD_ARM`` in
-       the window. The reset value 0 keeps the old search, and 128 is recommended. In the model
+       the window. The reset value 0 keeps the old search, and 256 is recommended. In the model
        sweep at F of 8 the share of isolated singles more than 1 ns from the true time falls from
-       62.6 to 77.4 % to 0.17 to 0.89 % over D of 1 to 8, none is more than 2.8 ns off, and every
-       pulse keeps its single.
+       62.5 to 77.2 % to 0.12 to 0.78 % over D of 1 to 8, none is more than 2.8 ns off, and every
+       pulse keeps its single. A level of 128 still let the noise arm the search before 2 of
+       512,000 pulses.
      - ``targets_timing_noisy`` (one seed for each D), ``make pileup-sweep``, model self-test
    * - DG23
      - A crossing window reaches back into the old time base after a time load. A load is applied
@@ -658,11 +659,11 @@ unit testbench.
        ``THRESHOLD`` or more above its lowest value since the later of the gate end and t + 4 is a
        tail edge, which rule 4 takes like a pile-up edge. A tail that only decays does not rise
        above its own minimum. In the model sweep the rule flags no more isolated pulses than
-       before (1.10 % at E of 1, 1.12 % at E of 2), and at separations of 30 to 41 samples it
-       raises the detected share from 52.5 to 72.1 % to 94.7 to 100 % with the smaller pulse at
-       twice the threshold, and to 100 % at 4 and 8 times, where it was as low as 53.3 %. On the
-       tail the second pulse's c often stays above zero, so it then ends without a crossing and is
-       counted as a pile-up loss.
+       before (1.10 % at E of 1 and 1.12 % at E of 2, of 8,000), and at separations of 30 to 41
+       samples it raises the detected share from 52.5 to 72.1 % to 94.7 to 100 % with the smaller
+       pulse at twice the threshold, and to 100 % at 4 and 8 times, where it was as low as 53.3 %.
+       On the tail the second pulse's c often stays above zero, so it then ends without a crossing
+       and is counted as a pile-up loss.
      - ``pileup_tail_small``, ``make pileup-sweep`` (separations of 30 to 41 samples), model
        self-test
    * - DG27

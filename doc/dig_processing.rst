@@ -221,48 +221,53 @@ pulses through the photoelectron noise of their own decay.
    * - F
      - 8, at any D
    * - ``CFD_ARM``
-     - 128
+     - 256
 
 E of 2 spans the whole rise of the pulse in one difference, so the edge of a small second pulse is
 about twice as high as with E of 1 for little more noise.
 
-The baseline noise of s (about 1.5 counts RMS) gives c a noise of about 27 counts RMS at F of 8.
-``CFD_ARM`` of 128 lies more than four times that below zero. On its rise a pulse of the reference
-shape at twice the threshold takes c to about -240 at D of 1 and below -640 at D of 2 or more, at
-any sample phase. At D of 1 a pulse within about 10 % of the threshold does not reach the level and
-counts as a trigger without a crossing. With A of 0, c changes sign on the baseline noise in the
-samples before the pulse, and most singles are then timed one or two samples early.
+The noise of s on the baseline (about 2.5 counts RMS in the testbench's detector model, slow drift
+included) gives c a noise of about 30 counts RMS at F of 8, so ``CFD_ARM`` of 256 lies eight times
+that below zero. On its rise a pulse of the reference shape at the threshold takes c to about -120
+at D of 1 and below -320 at D of 2 or more, at any sample phase, and a pulse at twice the threshold
+to about -240 and below -640. At D of 2 or more every pulse that triggers therefore reaches
+``CFD_ARM`` of 256. At D of 1 a pulse below about twice the threshold does not, and counts as a
+trigger without a crossing. A level of 128 keeps those pulses, but in the sweep below with
+``--arm 128`` the noise armed the search before one pulse at D of 2 and one at D of 6, of 64,000 at
+each D, and they were timed 19 and 38 ns early. With A of 0, c changes
+sign on the baseline noise in the samples before the pulse, and most singles are timed one or two
+samples early.
 
 The table gives the reference model's results at these settings for F of 8, D of 1 to 8 and E of 1
-and 2, measured by ``make pileup-sweep`` (seed 1, 8,000 isolated pulses of the source spectrum and
-1,000 pairs a point, the fine-time table at its identity). The column for A of 0 is the same run with
-``SWEEP="--arm 0"``. A pair counts as detected when the first pulse's single is flagged or its
-window counts a pile-up loss.
+and 2, measured by ``make pileup-sweep SWEEP="--isolated 64000"`` (seed 1, 64,000 isolated pulses
+of the source spectrum and 1,000 pairs a point, the fine-time table at its identity). The column
+for A of 0 adds ``--arm 0``. A pair counts as detected when the first pulse's single is flagged or
+its window counts a pile-up loss.
 
 .. list-table::
    :header-rows: 1
 
    * - result
-     - ``CFD_ARM`` 128
+     - ``CFD_ARM`` 256
      - ``CFD_ARM`` 0
    * - isolated singles more than 1 ns from the true time
-     - 0.17 to 0.89 %
-     - 62.6 to 77.4 %
+     - 0.12 to 0.78 %
+     - 62.5 to 77.2 %
    * - isolated singles more than 6 ns early
      - none
-     - 62.2 to 77.4 %
+     - 62.2 to 77.2 %
+   * - largest time error of an isolated single
+     - 2.8 ns
+     - 50.7 ns
    * - isolated pulses without a single
      - none
      - none
    * - isolated pulses flagged
-     - 1.10 to 1.12 %
-     - 1.10 to 1.12 %
+     - 1.01 to 1.05 %
+     - 1.01 to 1.05 %
    * - pairs 30 to 41 samples apart detected, smaller pulse at 2, 4 and 8 times the threshold
      - 94.7 to 100 %, 100 %, 100 %
      - 94.7 to 100 %, 100 %, 100 %
-
-At ``CFD_ARM`` of 128 no isolated single lies more than 2.8 ns from the true time, so none takes a
-crossing a sample early.
 
 Completion
 ~~~~~~~~~~

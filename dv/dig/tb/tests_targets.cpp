@@ -627,7 +627,7 @@ std::string timing_noisy_test(const TestArgs& args) {
 
   TargetBench bench(args.seed, sipm::Settings());
   Setup setup = recommended(bench, static_cast<unsigned>(1 + (args.seed - 1) % 8));
-  setup.cfd_arm = 128;
+  setup.cfd_arm = 256;
   bench.start(setup);
 
   std::mt19937_64 rng(args.seed ^ 0x0153ull);

@@ -22,7 +22,7 @@ struct Options {
   unsigned ratio = 206;
   unsigned margin = 1000;
   unsigned rearm_hold = 3;
-  unsigned arm = 128;
+  unsigned arm = 256;
   uint64_t seed = 1;
   std::vector<int> delays{1, 2, 3, 4, 5, 6, 7, 8};
   std::vector<int> fractions{8};
@@ -206,16 +206,16 @@ int main(int argc, char** argv) {
               options.isolated);
 
   // timing of isolated pulses
-  std::printf("%2s %2s %2s %8s %8s %9s %9s %8s %10s %9s\n", "D", "F", "E", "pulses", "singles", "off 1 ns",
+  std::printf("%2s %2s %2s %8s %8s %9s %10s %8s %10s %9s\n", "D", "F", "E", "pulses", "singles", "off 1 ns",
               "early 6 ns", "worst ns", "no crossing", "flagged");
   int missing = 0;
   for (size_t m = 0; m < settings.size(); m++) {
     const Timing& timing = isolated[m].timing;
     missing += timing.singles != timing.pulses;
-    std::printf("%2u %2u %2u %8llu %8llu %8.2f%% %8.2f%% %8.2f %10llu %8.2f%%\n", settings[m].delay,
+    std::printf("%2u %2u %2u %8llu %8llu %8.2f%% %10llu %8.2f %10llu %8.2f%%\n", settings[m].delay,
                 settings[m].fraction, settings[m].pileup_delay, static_cast<unsigned long long>(timing.pulses),
                 static_cast<unsigned long long>(timing.singles), timing.share(timing.mistimed),
-                timing.share(timing.early), static_cast<double>(timing.worst) / 64.0,
+                static_cast<unsigned long long>(timing.early), static_cast<double>(timing.worst) / 64.0,
                 static_cast<unsigned long long>(timing.without_crossing),
                 isolated[m].tally.share());
   }

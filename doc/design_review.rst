@@ -664,8 +664,8 @@ unit testbench.
        pulse at twice the threshold, and to 100 % at 4 and 8 times, where it was as low as 53.3 %.
        On the tail the second pulse's c often stays above zero, so it then ends without a crossing
        and is counted as a pile-up loss.
-     - ``pileup_tail_small``, ``make pileup-sweep`` (separations of 30 to 41 samples), model
-       self-test
+     - ``pileup_tail_small``, ``tail_edge_short_gate``, ``make pileup-sweep`` (separations of 30
+       to 41 samples), model self-test
    * - DG27
      - A pulse started by rule 4 can take the crossing of the pulse it ends. Its window starts at
        n - 3, and with a short gate the first pulse's crossing m1 can lie at n - 3 or later. With

@@ -625,6 +625,45 @@ std::string test_pileup_shared_crossing(const TestArgs& args) {
   return summary;
 }
 
+// A gate of three samples ends at t + 2, on the pulse's own rise, and holds its crossing at D of 1.
+// The tail edge looks for a rise only from t + 4 on, after the peak, so a rise of 2,000 counts over
+// 3 samples makes no second pulse, while the tail stays above the re-arm level for about 40 samples
+// after the gate.
+std::string test_tail_edge_short_gate(const TestArgs& args) {
+  Bench bench(args.seed);
+  std::mt19937_64 rng(args.seed);
+  std::uniform_real_distribution<double> phase(0, 1);
+  dig::Settings settings;
+  settings.cfd_delay = 1;
+  settings.gate = 5;
+  settings.pre = 2;
+  settings.inspect = 48;
+  settings.pileup_threshold = kQuietPileup;
+  settings.rearm_hold = 3;
+  const int channels = local_channels();
+  bench.start(settings, channels);
+
+  const int rounds = 4;
+  uint64_t origin = bench.h.cycle + 40;
+  for (int round = 0; round < rounds; round++) {
+    for (int channel = 0; channel < channels; channel++)
+      bench.pulses.add(channel, bench.pulse(origin + round * 200 + channel * 7, 2000, phase(rng)));
+  }
+  bench.run(rounds * 200 + 100);
+  std::string summary = bench.finish();
+
+  for (int channel = 0; channel < channels; channel++) {
+    std::string name = channel_text(channel);
+    const dig::ChannelCounts& counts = bench.counts.channel[channel];
+    expect(counts[dig::kTriggers] == rounds,
+           name + "started " + std::to_string(counts[dig::kTriggers]) + " pulses for " +
+               std::to_string(rounds));
+    expect(counts[dig::kFlagged] == 0, name + "flagged an isolated pulse");
+  }
+  expect(bench.link_singles.size() == static_cast<size_t>(rounds * channels), "not every pulse is a single");
+  return summary;
+}
+
 TestRegistration pileup_isolated("pileup_isolated", test_pileup_isolated);
 TestRegistration pileup_isolated_reject("pileup_isolated_reject", test_pileup_isolated_reject);
 TestRegistration pileup_tail_pair("pileup_tail_pair", test_pileup_tail_pair);
@@ -640,5 +679,6 @@ TestRegistration cascade_reenable_fifo("cascade_reenable_fifo", test_cascade_ree
 TestRegistration shape_saturated("shape_saturated", test_shape_saturated);
 TestRegistration pileup_tail_small("pileup_tail_small", test_pileup_tail_small);
 TestRegistration pileup_shared_crossing("pileup_shared_crossing", test_pileup_shared_crossing);
+TestRegistration tail_edge_short_gate("tail_edge_short_gate", test_tail_edge_short_gate);
 
 }  // namespace

@@ -633,7 +633,7 @@ unit testbench.
      - A rise of ``ENABLE`` clears the terms of L only once no single written to the FIFO or
        released by the merge before the rise is still waiting to be sent. Until then a single
        below such a one is dropped as late.
-     - ``cascade_reenable_fifo``
+     - ``cascade_reenable_fifo``, which fails until the cascade input follows the fix
    * - DG25
      - The shape check flags a clipped pulse. An isolated pulse of the testbench shape at 5,000
        counts over a baseline of 200 is clipped at 3,895, which lowers P by a fifth and S by a few

@@ -42,11 +42,14 @@ per cycle.
      - ``fc_coinc``
      - joins the two event streams and the close token, output skid buffer
 
-The internal item between the former and the engines is ``group_t`` (package ``fc_coinc_pkg``). It
-carries the opener's epoch, policy, time and crystal, the member count, the history sequence number
-of its last member, up to 16 prompt members and up to 16 delayed members. A member is stored as its crystal and a 10-bit time offset from the start
-of its window, so every ``dt`` is a 10-bit subtract and no engine needs a 48-bit time. The same
-item type also carries the switch and close items between groups.
+The internal item between the former and the engines is ``group_t``. It carries the opener's
+epoch, policy, time and crystal, the member count, the history sequence number of its last member,
+up to ``GroupMax`` prompt members and up to ``GroupMax`` delayed members. A member is stored as its
+crystal and a 10-bit time offset from the start of its window, so every ``dt`` is a 10-bit
+subtract and no engine needs a 48-bit time. The same item type also carries the switch and close
+items between groups. ``fc_coinc`` declares the type for its own ``GroupMax`` with the macro
+``FC_COINC_GROUP_T`` and passes it to its units as a type parameter, whose default is the type at
+16 members in ``fc_coinc_pkg``.
 
 Ports
 -----
@@ -118,6 +121,37 @@ Ports
      - out
      - 32 bits
      - FOV row addressed by ``table_bus_i``, in the same cycle
+
+Build parameters
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - default
+     - meaning
+   * - ``DelayedEn``
+     - 1
+     - history, delayed engine and second FOV lane present
+   * - ``GroupMax``
+     - 16
+     - members kept in each prompt and each delayed window (a power of two from 2 to 16). A
+       take-all group or delayed window of more singles is counted as over the limit and gives no
+       event.
+   * - ``HistDepth``
+     - 512
+     - singles in the history ring (128, 256 or 512). A delayed window is lost when its start lies
+       more than ``HistDepth - 64`` singles before the last member. A rewind goes back
+       ``HistDepth - 16`` singles, and a cursor is pushed forward at ``HistDepth - 4``.
+   * - ``FovModules``
+     - 32
+     - modules in the FOV table (a power of two from 2 to 32). A candidate with a module at or
+       above it is rejected. Rows and columns at or above it read as zero and ignore writes.
+
+Values below the defaults exist only for layout at reduced size (``fc_cdu`` passes
+``CoincGroupMax``, ``CoincHistDepth`` and ``CoincFovModules``). The figures on this page are those
+of the defaults.
 
 Group former
 ------------
@@ -240,7 +274,7 @@ FOV table
 ---------
 
 The FOV table is held in ``fc_coinc_fov`` as two banks of 32 rows of 32 flops, and the span table
-in ``fc_lor`` as two banks of 127 entries. Both reset to the values of the bank registers. The
+in ``fc_lor_span`` (inside ``fc_lor``) as two banks of 127 entries. Both reset to the values of the bank registers. The
 register block reaches them over one table bus and one copy strobe, shared by the two units.
 
 .. list-table::

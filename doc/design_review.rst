@@ -630,10 +630,12 @@ unit testbench.
        waited. A local single held in the output buffer across the rise by a stalled link meets
        the same with an upstream digitizer that lags by more than ``CASCADE_SKEW``.
      - serious
-     - A rise of ``ENABLE`` clears the terms of L only once no single written to the FIFO or
-       released by the merge before the rise is still waiting to be sent. Until then a single
-       below such a one is dropped as late.
-     - ``cascade_reenable_fifo``, which fails until the cascade input follows the fix
+     - A rise of ``ENABLE`` clears the released and written terms of L only if no single from
+       before the rise still waits in the FIFO, the merge output or the link. Otherwise they are
+       kept until the next rise, so a single below one that waited is dropped as late. Clearing
+       them once the waiting singles had left still let an upstream single pass below a local one
+       that a stall had held across the rise.
+     - ``cascade_reenable_fifo``, proof ``dig_cascade_fifo2``
    * - DG25
      - The shape check flags a clipped pulse. An isolated pulse of the testbench shape at 5,000
        counts over a baseline of 200 is clipped at 3,895, which lowers P by a fifth and S by a few

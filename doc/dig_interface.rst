@@ -254,10 +254,11 @@ disabled and enabled again with singles still in the FIFO, because P then starts
 first new heartbeat, which may be below them.
 
 The link starts a new reference at a rise of ``ENABLE``, and times may then have moved either way,
-so the rise clears the last three terms of L. The clear waits until every single that was written
-to the FIFO or released by the merge before the rise has been sent on the link. Until then the
-terms are kept and go on rising, so an upstream single below one that still waits is dropped as
-late rather than sent after it.
+so only heartbeats presented since the last rise count in L. A rise clears the terms of the last
+single released and the last single written only if no single from before it still waits in the
+FIFO, the merge output or the link. Otherwise both terms are kept and go on rising until the next
+rise, so an upstream single below one that was still waiting is dropped as late rather than sent
+after it, even once that single has left.
 
 While the upstream digitizer keeps up, L stays below its singles. L can only be predicted exactly
 from the ports while the output buffer is empty, and tests that aim at the late rule place the

@@ -601,10 +601,12 @@ unit testbench.
        where the pairs that seemed to leave no single at D of 6 to 8 had gone.
      - serious
      - The crossing search arms only once c has reached the programmable level -``CFD_ARM`` in
-       the window. The reset value 0 keeps the old search, and 128 is recommended. In the model
+       the window. The reset value 0 keeps the old search, and 256 is recommended. In the model
        sweep at F of 8 the share of isolated singles more than 1 ns from the true time falls from
-       62 to 77 % to below 1 % at every D, and every pulse keeps its crossing.
-     - ``timing_noisy``, ``make pileup-sweep``
+       62.5 to 77.2 % to 0.12 to 0.78 % over D of 1 to 8, none is more than 2.8 ns off, and every
+       pulse keeps its single. A level of 128 still let the noise arm the search before 2 of
+       512,000 pulses.
+     - ``targets_timing_noisy`` (one seed for each D), ``make pileup-sweep``, model self-test
    * - DG23
      - A crossing window reaches back into the old time base after a time load. A load is applied
        by the ``sync_i`` of cycle k and ``ENABLE`` is set in cycle k + 1, which the plan allows. A
@@ -617,7 +619,7 @@ unit testbench.
      - A channel counts every time it uses (T(m - 1) of a record and the times in its watermark)
        back from the time of its current sample, as T(n) - 256 (n - j). A crossing taken before a
        load then gets a time just below ``TIME_LOAD``, in the new base.
-     - ``load_pulse_in_flight``
+     - ``load_pulse_in_flight``, model self-test
    * - DG24
      - The late floor forgets the cascade FIFO at a rise of ``ENABLE``. An upstream single x lies
        ahead of the local watermark and waits in the FIFO while ``ENABLE`` is cleared and set
@@ -628,10 +630,12 @@ unit testbench.
        waited. A local single held in the output buffer across the rise by a stalled link meets
        the same with an upstream digitizer that lags by more than ``CASCADE_SKEW``.
      - serious
-     - A rise of ``ENABLE`` clears the terms of L only once no single written to the FIFO or
-       released by the merge before the rise is still waiting to be sent. Until then a single
-       below such a one is dropped as late.
-     - ``cascade_reenable_fifo``
+     - A rise of ``ENABLE`` clears the released and written terms of L only if no single from
+       before the rise still waits in the FIFO, the merge output or the link. Otherwise they are
+       kept until the next rise, so a single below one that waited is dropped as late. Clearing
+       them once the waiting singles had left still let an upstream single pass below a local one
+       that a stall had held across the rise.
+     - ``cascade_reenable_fifo``, proof ``dig_cascade_fifo2``
    * - DG25
      - The shape check flags a clipped pulse. An isolated pulse of the testbench shape at 5,000
        counts over a baseline of 200 is clipped at 3,895, which lowers P by a fifth and S by a few
@@ -641,7 +645,7 @@ unit testbench.
      - minor
      - The shape check does not apply to a saturated pulse, whose peak is clipped. It is still
        counted as saturated, and the edge rules still flag it.
-     - ``shape_saturated``
+     - ``shape_saturated``, model self-test
    * - DG26
      - A small second pulse after the gate is lost without a count. At the recommended settings a
        pulse of 2 or 3 times the threshold comes 30 to 41 samples after a 2,000-count pulse. It
@@ -657,8 +661,13 @@ unit testbench.
        ``THRESHOLD`` or more above its lowest value since the later of the gate end and t + 4 is a
        tail edge, which rule 4 takes like a pile-up edge. A tail that only decays does not rise
        above its own minimum. In the model sweep the rule flags no more isolated pulses than
-       before.
-     - ``pileup_tail_small``, ``make pileup-sweep`` (separations of 30 to 41 samples)
+       before (1.10 % at E of 1 and 1.12 % at E of 2, of 8,000), and at separations of 30 to 41
+       samples it raises the detected share from 52.5 to 72.1 % to 94.7 to 100 % with the smaller
+       pulse at twice the threshold, and to 100 % at 4 and 8 times, where it was as low as 53.3 %.
+       On the tail the second pulse's c often stays above zero, so it then ends without a crossing
+       and is counted as a pile-up loss.
+     - ``pileup_tail_small``, ``tail_edge_short_gate``, ``make pileup-sweep`` (separations of 30
+       to 41 samples), model self-test
    * - DG27
      - A pulse started by rule 4 can take the crossing of the pulse it ends. Its window starts at
        n - 3, and with a short gate the first pulse's crossing m1 can lie at n - 3 or later. With
@@ -673,4 +682,4 @@ unit testbench.
      - The window of a pulse started by rule 4 begins at the later of n - 3 and m1 + 1. The
        records of a channel are then in strict time order, and the sentence on records out of
        order is dropped.
-     - ``pileup_shared_crossing``
+     - ``pileup_shared_crossing``, model self-test

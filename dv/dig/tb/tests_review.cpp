@@ -552,8 +552,9 @@ void run_pairs(Bench& bench, std::mt19937_64& rng, int rounds, uint64_t spacing,
 
 // A pulse of 2 or 3 times the threshold 30 to 41 samples after a 2,000-count pulse, at the
 // recommended pile-up settings. It lands after the gate, on a tail that keeps the trigger disarmed,
-// and its own differentiator stays below PILEUP. Either pulse of the pair may be lost, but not
-// without a count, and the first one's single must not leave unflagged.
+// and its own differentiator stays below PILEUP. The first one's single must not leave unflagged,
+// and the second must start a pulse of its own. On the tail its c often stays above zero, so that
+// pulse may end without a crossing, and is then counted as a pile-up loss as well.
 std::string test_pileup_tail_small(const TestArgs& args) {
   Bench bench(args.seed);
   std::mt19937_64 rng(args.seed);
@@ -570,10 +571,14 @@ std::string test_pileup_tail_small(const TestArgs& args) {
   for (int channel = 0; channel < channels; channel++) {
     std::string name = channel_text(channel);
     const dig::ChannelCounts& counts = bench.counts.channel[channel];
-    uint64_t accounted = counts[dig::kTriggers] + counts[dig::kPileupLoss];
-    expect(accounted == 2 * rounds, name + "accounted for " + std::to_string(accounted) + " of " +
-                                        std::to_string(2 * rounds) +
-                                        " pulses as triggers or pile-up losses");
+    expect(counts[dig::kTriggers] == 2 * rounds,
+           name + "started " + std::to_string(counts[dig::kTriggers]) + " of " +
+               std::to_string(2 * rounds) + " pulses");
+    uint64_t accounted = counts[dig::kSent] + counts[dig::kPileupLoss] + counts[dig::kNoCrossing];
+    expect(accounted == counts[dig::kTriggers],
+           name + "accounted for " + std::to_string(accounted) + " of " +
+               std::to_string(counts[dig::kTriggers]) +
+               " started pulses as singles, pile-up losses or triggers without a crossing");
   }
   for (const LinkRecord& single : bench.link_singles)
     expect(beat::pileup(single.data), "single of crystal " +
@@ -620,6 +625,45 @@ std::string test_pileup_shared_crossing(const TestArgs& args) {
   return summary;
 }
 
+// A gate of three samples ends at t + 2, on the pulse's own rise, and holds its crossing at D of 1.
+// The tail edge looks for a rise only from t + 4 on, after the peak, so a rise of 2,000 counts over
+// 3 samples makes no second pulse, while the tail stays above the re-arm level for about 40 samples
+// after the gate.
+std::string test_tail_edge_short_gate(const TestArgs& args) {
+  Bench bench(args.seed);
+  std::mt19937_64 rng(args.seed);
+  std::uniform_real_distribution<double> phase(0, 1);
+  dig::Settings settings;
+  settings.cfd_delay = 1;
+  settings.gate = 5;
+  settings.pre = 2;
+  settings.inspect = 48;
+  settings.pileup_threshold = kQuietPileup;
+  settings.rearm_hold = 3;
+  const int channels = local_channels();
+  bench.start(settings, channels);
+
+  const int rounds = 4;
+  uint64_t origin = bench.h.cycle + 40;
+  for (int round = 0; round < rounds; round++) {
+    for (int channel = 0; channel < channels; channel++)
+      bench.pulses.add(channel, bench.pulse(origin + round * 200 + channel * 7, 2000, phase(rng)));
+  }
+  bench.run(rounds * 200 + 100);
+  std::string summary = bench.finish();
+
+  for (int channel = 0; channel < channels; channel++) {
+    std::string name = channel_text(channel);
+    const dig::ChannelCounts& counts = bench.counts.channel[channel];
+    expect(counts[dig::kTriggers] == rounds,
+           name + "started " + std::to_string(counts[dig::kTriggers]) + " pulses for " +
+               std::to_string(rounds));
+    expect(counts[dig::kFlagged] == 0, name + "flagged an isolated pulse");
+  }
+  expect(bench.link_singles.size() == static_cast<size_t>(rounds * channels), "not every pulse is a single");
+  return summary;
+}
+
 TestRegistration pileup_isolated("pileup_isolated", test_pileup_isolated);
 TestRegistration pileup_isolated_reject("pileup_isolated_reject", test_pileup_isolated_reject);
 TestRegistration pileup_tail_pair("pileup_tail_pair", test_pileup_tail_pair);
@@ -635,5 +679,6 @@ TestRegistration cascade_reenable_fifo("cascade_reenable_fifo", test_cascade_ree
 TestRegistration shape_saturated("shape_saturated", test_shape_saturated);
 TestRegistration pileup_tail_small("pileup_tail_small", test_pileup_tail_small);
 TestRegistration pileup_shared_crossing("pileup_shared_crossing", test_pileup_shared_crossing);
+TestRegistration tail_edge_short_gate("tail_edge_short_gate", test_tail_edge_short_gate);
 
 }  // namespace

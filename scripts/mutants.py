@@ -278,6 +278,38 @@ def test_command(test, seed, size):
     return f"build/tb/{block['binary']} +test={test} +seed={seed}{links}"
 
 
+# A command runs in a process group of its own, under a CPU limit per process and a wall-clock
+# limit four times as long, which catches a process that waits without using the CPU. It returns
+# the exit code, None when a limit stopped it, and the CPU seconds of the group.
+def stop_group(pid):
+    try:
+        os.killpg(pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
+
+
+def run_limited(command, cwd, log, environment, limit):
+    log.write(f"== {command}\n")
+    log.flush()
+    start = log.tell()
+    process = subprocess.Popen(["bash", "-c", f"ulimit -S -t {limit}; {command}"], cwd=cwd, stdout=log,
+                               stderr=subprocess.STDOUT, env=environment, start_new_session=True)
+    timer = threading.Timer(4 * limit, stop_group, (process.pid,))
+    timer.start()
+    _, status, usage = os.wait4(process.pid, 0)
+    timer.cancel()
+    code = process.returncode = os.waitstatus_to_exitcode(status)
+    cpu = usage.ru_utime + usage.ru_stime
+    with open(log.name) as output:
+        output.seek(start)
+        stopped = re.search(r"CPU time limit exceeded|\bKilled\b", output.read())
+    if code in (-signal.SIGXCPU, 128 + signal.SIGXCPU, -signal.SIGKILL, 128 + signal.SIGKILL) or stopped:
+        code = None
+    log.write(f"== exit {code}, {cpu:.0f} CPU s\n")
+    log.flush()
+    return code, cpu
+
+
 def copy_sources(copy):
     shutil.rmtree(copy, ignore_errors=True)
     os.makedirs(copy)
@@ -295,10 +327,12 @@ def top_test(row):
 # mutant would prove nothing. One build serves each size: the reduced sizes that the rows' tests
 # need, built first, and the full size, built only when a row needs it.
 class WarmUp:
-    def __init__(self, rows, build, survey):
+    def __init__(self, rows, build, survey, timeout):
         self.tests = sorted({top_test(row) for row in rows if row["test"].startswith("top:")})
         self.build = build
         self.survey = survey
+        self.timeout = timeout
+        self.cpu = 0.0
         self.locks = {}
         self.passed = {}
         self.guard = threading.Lock()
@@ -324,30 +358,35 @@ class WarmUp:
         copy = os.path.join(self.build, name)
         copy_sources(copy)
         build_log = os.path.join(self.build, f"{name}.log")
+        environment = build_environment(1, size)
         with open(build_log, "w") as log:
-            code = subprocess.run(["bash", "-c", f"{block['testbench']} build/tb"], cwd=copy, stdout=log,
-                                  stderr=subprocess.STDOUT, env=build_environment(1, size)).returncode
+            code, cpu = run_limited(f"{block['testbench']} build/tb", copy, log, environment, self.timeout)
         label = f" at {block['size']}={size}" if size else ""
         if code != 0:
             print(f"unmodified design does not build{label}, see {build_log}", flush=True)
+            self.add_cpu(cpu)
             return set()
         passed = set()
         for test in tests:
             with open(os.path.join(self.build, f"{name}_{test[0]}_{test[1]}.log"), "w") as log:
-                command = test_command(test[0], test[1], size)
-                log.write(f"== {command}\n")
-                log.flush()
-                if subprocess.run(["bash", "-c", command], cwd=copy, stdout=log,
-                                  stderr=subprocess.STDOUT).returncode == 0:
-                    passed.add(test)
+                code, seconds = run_limited(test_command(test[0], test[1], size), copy, log, environment,
+                                            min(self.timeout, 900))
+            cpu += seconds
+            if code == 0:
+                passed.add(test)
+        self.add_cpu(cpu)
         if passed:
-            print(f"unmodified design passes{label}: {' '.join(f'{t}:{s}' for t, s in sorted(passed))}",
-                  flush=True)
+            print(f"unmodified design passes{label}: {' '.join(f'{t}:{s}' for t, s in sorted(passed))}, "
+                  f"{cpu:.0f} CPU s", flush=True)
         if set(tests) - passed:
             print(f"unmodified design fails{label}: "
                   f"{' '.join(f'{t}:{s}' for t, s in sorted(set(tests) - passed))}, see {self.build}/{name}_*.log",
                   flush=True)
         return passed
+
+    def add_cpu(self, seconds):
+        with self.guard:
+            self.cpu += seconds
 
 
 def run_one(row, build, timeout, survey, warm):
@@ -356,35 +395,31 @@ def run_one(row, build, timeout, survey, warm):
         return attempt(row, build, timeout, False, 0)
     test = top_test(row)
     size = warm.size_of(test)
+    cpu = 0.0
     if size and test in warm.at(size):
-        outcome, killers = attempt(row, build, timeout, False, size)
+        outcome, killers, cpu = attempt(row, build, timeout, False, size)
         if outcome in ("killed", "line-gone", "no-build"):
-            return outcome, killers
+            return outcome, killers, cpu
     if test not in warm.at(0):
-        return "unchecked", []
-    return attempt(row, build, timeout, survey, 0)
+        return "unchecked", [], cpu
+    outcome, killers, seconds = attempt(row, build, timeout, survey, 0)
+    return outcome, killers, cpu + seconds
 
 
+# returns the outcome, the tests that killed the mutant and the CPU seconds of its build and runs
 def attempt(row, build, timeout, survey, size):
     suffix = f"_size{size}" if size else ""
     copy = os.path.join(build, f"m{row['id']}{suffix}")
     copy_sources(copy)
     if not apply(row, copy):
-        return "line-gone", []
-
-    # a mutant that does not elaborate is no kill, and its row leaves the table
-    elaborate = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                                "-f", block["filelist"], "--top-module", block["top"]],
-                               cwd=copy, capture_output=True, text=True)
-    if elaborate.returncode != 0:
-        return "no-build", []
+        return "line-gone", [], 0.0
 
     kind, name = row["test"].split(":", 1)
     tests = []
     if kind == "unit":
         script = f"{block['unit_benches']}/{name}/run.sh"
         if not os.path.exists(os.path.join(copy, script)):
-            return "no-test", []
+            return "no-test", [], 0.0
         build_command = f"{script} build/unit"
     else:
         test, seed = top_test(row)
@@ -393,33 +428,23 @@ def attempt(row, build, timeout, survey, size):
         if survey:
             tests += [entry for entry in regression_tests() if entry != tests[0]]
 
+    # The limits count the CPU seconds of each process, so a loaded machine cannot turn a slow mutant
+    # into a survivor. A run stopped by its limit counts as a timeout, never as a kill.
     environment = build_environment(1, size)
     log_path = os.path.join(build, f"m{row['id']}{suffix}.log")
-    # The limits count the CPU seconds of each process, so a loaded machine cannot turn a slow mutant
-    # into a survivor. A run stopped by its limit counts as a timeout, never as a kill. The wall-clock
-    # limit, four times as long, catches a process that waits without using the CPU.
     codes = []
+    cpu = 0.0
     with open(log_path, "w") as log:
+        # a mutant that does not elaborate is no kill, and its row leaves the table
+        code, cpu = run_limited(f"verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -f {block['filelist']} "
+                                f"--top-module {block['top']}", copy, log, environment, timeout)
+        if code != 0:
+            return "no-build", [], cpu
         for command in [build_command] + [test_command(test, seed, size) for test, seed in tests]:
             limit = min(timeout, 900) if command != build_command else timeout
-            log.write(f"== {command}\n")
-            log.flush()
-            start = log.tell()
-            process = subprocess.Popen(["bash", "-c", f"ulimit -S -t {limit}; {command}"], cwd=copy, stdout=log,
-                                       stderr=subprocess.STDOUT, env=environment, start_new_session=True)
-            try:
-                code = process.wait(timeout=4 * limit)
-            except subprocess.TimeoutExpired:
-                os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
-                code = None
-            with open(log_path) as output:
-                output.seek(start)
-                stopped = re.search(r"CPU time limit exceeded|\bKilled\b", output.read())
-            if code in (-signal.SIGXCPU, 128 + signal.SIGXCPU, -signal.SIGKILL, 128 + signal.SIGKILL) or stopped:
-                code = None
+            code, seconds = run_limited(command, copy, log, environment, limit)
+            cpu += seconds
             codes.append(code)
-            log.write(f"== exit {code}\n")
             if command == build_command and code != 0:
                 break
     with open(log_path) as log:
@@ -427,10 +452,10 @@ def attempt(row, build, timeout, survey, size):
 
     # a test binary that was never built did not run, so it kills nothing
     if codes[0] is None:
-        return "timeout", []
+        return "timeout", [], cpu
     if codes[0] != 0 and (tests or re.search(r"%Error: Exiting due to|make(\[\d+\])?: \*\*\*|^build failed",
                                               text, re.MULTILINE)):
-        return "no-build", []
+        return "no-build", [], cpu
     if tests:
         killers = [f"{test}:{seed}" for (test, seed), code in zip(tests, codes[1:]) if code not in (0, None)]
         outcome = "killed" if codes[1] not in (0, None) else ("timeout" if codes[1] is None else "survived")
@@ -438,7 +463,7 @@ def attempt(row, build, timeout, survey, size):
         killers = []
         outcome = "killed" if codes[0] != 0 else "survived"
     shutil.rmtree(copy, ignore_errors=True)
-    return outcome, killers
+    return outcome, killers, cpu
 
 
 def run(build, units, ids, jobs, timeout, record, survey):
@@ -453,7 +478,7 @@ def run(build, units, ids, jobs, timeout, record, survey):
     os.makedirs(build, exist_ok=True)
     build = os.path.abspath(build)
     started = time.monotonic()
-    warm = WarmUp(rows, build, survey)
+    warm = WarmUp(rows, build, survey, timeout)
 
     # Every task takes one processor, so JOBS bounds the whole run. An equivalence claim is proved
     # again on every run. The proofs and the warm-up builds go first, because each takes longer
@@ -464,42 +489,49 @@ def run(build, units, ids, jobs, timeout, record, survey):
     top_rows = [row for row in rows if row["test"].startswith("top:")]
     results = {}
     proofs = {}
+    row_cpu = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for size in warm.sizes():
             pool.submit(warm.at, size)
         for row in claims:
-            proofs[row["id"]] = pool.submit(prove, os.path.join(build, "prove"), {row["id"]}, 1)
+            proofs[row["id"]] = pool.submit(prove_row, row, os.path.join(build, "prove"), 1)
         futures = {pool.submit(run_one, row, build, timeout, survey, warm): row
                    for row in unit_rows + top_rows}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
-            outcome, killers = future.result()
+            outcome, killers, cpu = future.result()
             results[row["id"]] = outcome
+            row_cpu += cpu
             minutes = (time.monotonic() - started) / 60
             print(f"mutant {row['id']} ({row['file']}:{row['line']}) {row['test']}: {outcome} "
-                  f"after {minutes:.1f} min", flush=True)
+                  f"after {minutes:.1f} min, {cpu:.0f} CPU s", flush=True)
             if survey:
                 print(f"  killed by: {' '.join(killers) or 'none'}", flush=True)
 
+    # a killed row needs no proof, and an equivalence claim whose proof fails is not killed
     killed = [row for row in rows if results[row["id"]] == "killed"]
+    equivalent = [row for row in rows if results[row["id"]] != "killed" and row["id"] in proofs
+                  and proofs[row["id"]].result()[0]]
     waived = [row for row in rows if results[row["id"]] != "killed"
-              and row.get("status", "").startswith(("waived", "proved-equivalent"))]
-    missed = [row for row in rows if results[row["id"]] != "killed" and row not in waived]
+              and row.get("status", "").startswith("waived")]
+    missed = [row for row in rows if row not in killed + equivalent + waived]
+    proof_cpu = sum(proof.result()[1] for proof in proofs.values())
     if record:
         for row in killed:
             row["status"] = "killed"
         write_table(table)
-    print(f"{len(killed)} killed, {len(waived)} waived, {len(missed)} not killed of {len(rows)} "
-          f"in {(time.monotonic() - started) / 60:.1f} min")
+    print(f"{len(killed)} killed, {len(equivalent)} proved equivalent, {len(waived)} waived, "
+          f"{len(missed)} not killed of {len(rows)} in {(time.monotonic() - started) / 60:.1f} min")
+    print(f"CPU seconds: {row_cpu:.0f} in mutants, {warm.cpu:.0f} in unmodified builds and runs, "
+          f"{proof_cpu:.0f} in proofs")
     for row in missed:
         print(f"  mutant {row['id']}: {results[row['id']]} ({row['file']}:{row['line']})")
 
-    # a killed row needs no proof, and at most two rows may be waived
-    unproved = sum(proofs[row["id"]].result() for row in waived if row["id"] in proofs)
+    # at most two rows of the table may be waived
     waivers = [row for row in table if row.get("status", "").startswith("waived")]
     if len(waivers) > 2:
         print(f"{len(waivers)} rows are waived, more than the two allowed")
-    return 0 if not missed and not unproved and len(waivers) <= 2 else 1
+    return 0 if not missed and len(waivers) <= 2 else 1
 
 
 def prove(build, ids, jobs):
@@ -507,36 +539,35 @@ def prove(build, ids, jobs):
     if not rows:
         print("no mutant rows with those ids")
         return 1
-    status = 0
-    for row in rows:
-        config = os.path.abspath(os.path.join(os.path.dirname(block["table"]), f"m{row['id']}.eqy"))
-        if not os.path.exists(config):
-            print(f"mutant {row['id']}: no equivalence setup in {os.path.dirname(block['table'])}/")
-            status = 1
-            continue
+    return 0 if all([prove_row(row, build, jobs)[0] for row in rows]) else 1
 
-        # the setup reads the product from gold/ and the mutant from gate/
-        work = os.path.abspath(os.path.join(build, f"p{row['id']}"))
-        shutil.rmtree(work, ignore_errors=True)
-        os.makedirs(work)
-        os.symlink(os.path.abspath("rtl"), os.path.join(work, "gold"))
-        shutil.copytree("rtl", os.path.join(work, "mutant", "rtl"))
-        if not apply(row, os.path.join(work, "mutant")):
-            print(f"mutant {row['id']}: line changed, proof not run")
-            status = 1
-            continue
-        os.symlink(os.path.join("mutant", "rtl"), os.path.join(work, "gate"))
 
-        with open(os.path.join(work, "eqy.log"), "w") as log:
-            result = subprocess.run(["eqy", "-f", "-d", "proof", "-j", str(jobs), config], cwd=work,
-                                    stdout=log, stderr=subprocess.STDOUT)
-        with open(os.path.join(work, "eqy.log")) as log:
-            text = log.read()
-        proved = result.returncode == 0 and "Successfully proved designs equivalent" in text
-        print(f"mutant {row['id']}: {'proved equivalent' if proved else 'NOT proved'} "
-              f"(log in {work}/eqy.log)", flush=True)
-        status |= 0 if proved else 1
-    return status
+# returns whether the row's mutant was proved equivalent, and the CPU seconds of the proof
+def prove_row(row, build, jobs):
+    config = os.path.abspath(os.path.join(os.path.dirname(block["table"]), f"m{row['id']}.eqy"))
+    if not os.path.exists(config):
+        print(f"mutant {row['id']}: no equivalence setup in {os.path.dirname(block['table'])}/")
+        return False, 0.0
+
+    # the setup reads the product from gold/ and the mutant from gate/
+    work = os.path.abspath(os.path.join(build, f"p{row['id']}"))
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    os.symlink(os.path.abspath("rtl"), os.path.join(work, "gold"))
+    shutil.copytree("rtl", os.path.join(work, "mutant", "rtl"))
+    if not apply(row, os.path.join(work, "mutant")):
+        print(f"mutant {row['id']}: line changed, proof not run")
+        return False, 0.0
+    os.symlink(os.path.join("mutant", "rtl"), os.path.join(work, "gate"))
+
+    log_path = os.path.join(work, "eqy.log")
+    with open(log_path, "w") as log:
+        code, cpu = run_limited(f"eqy -f -d proof -j {jobs} {config}", work, log, os.environ, 1800)
+    with open(log_path) as log:
+        proved = code == 0 and "Successfully proved designs equivalent" in log.read()
+    print(f"mutant {row['id']}: {'proved equivalent' if proved else 'NOT proved'}, {cpu:.0f} CPU s "
+          f"(log in {log_path})", flush=True)
+    return proved, cpu
 
 
 def main():

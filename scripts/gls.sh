@@ -119,9 +119,9 @@ model=$(ls dv/model/*.cpp | grep -v selftest)
 start=$SECONDS
 verilator --cc --exe --build -O1 -j "$jobs" --output-split 20000 --top-module fc_cdu \
   -Wno-fatal -Wno-lint -Wno-style -Mdir "$out/whole" -o "$out/whole/fc_tb" \
-  -CFLAGS "-std=c++17 -DVL_USER_STOP -DFC_TB_LINKS=$links -I$root/dv/tb -I$root/dv/model -I$root/sw" \
+  -CFLAGS "-std=c++17 -DVL_USER_STOP -DFC_TB_LINKS=$links -I$root/dv/tb -I$root/dv/common -I$root/dv/model -I$root/sw" \
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
-  "$out/flat.v" syn/macros/*.sv dv/tb/*.cpp $model >"$out/whole_build.log" 2>&1 ||
+  "$out/flat.v" syn/macros/*.sv dv/tb/*.cpp dv/common/*.cpp $model >"$out/whole_build.log" 2>&1 ||
   { tail -30 "$out/whole_build.log"; exit 1; }
 echo "gls: whole-netlist testbench built in $((SECONDS - start)) s"
 start=$SECONDS

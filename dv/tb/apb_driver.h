@@ -1,26 +1,17 @@
 #pragma once
 
 #include <cstdint>
+#include <utility>
 #include <vector>
 
+#include "apb_requester.h"
 #include "fc_model.h"
 #include "harness.h"
 #include "tb_regs.h"
 
-struct ApbResult {
-  uint32_t data;
-  bool error;
-};
-
-class ApbDriver {
+class ApbDriver : public ApbRequester<Harness> {
  public:
-  explicit ApbDriver(Harness& harness) : h_(harness) {}
-
-  ApbResult transfer(bool write, uint16_t addr, uint32_t data, uint8_t strobe = 0xF);
-  uint32_t read(uint16_t addr);
-  void write(uint16_t addr, uint32_t data);
-  // expects the access to be refused
-  void write_refused(uint16_t addr, uint32_t data);
+  using ApbRequester::ApbRequester;
 
   // table rows equal to the bank already held are skipped
   void write_bank(uint16_t window, const fc::Bank& bank, const fc::Bank& held);
@@ -28,9 +19,4 @@ class ApbDriver {
   void arm_switch(uint64_t time, uint32_t flags, uint32_t number);
   std::vector<uint32_t> snapshot_counters();
   std::vector<uint32_t> snapshot_links(uint16_t base, int count);
-
-  uint64_t transfers = 0;
-
- private:
-  Harness& h_;
 };

@@ -32,5 +32,5 @@ model=$(ls dv/model/*.cpp | grep -v selftest)
 verilator --cc --exe --build --assert -O2 -j "$jobs" --output-groups 0 ${PARAMS:-} ${EXTRA_VERILATOR_ARGS:-} \
   --top-module fc_cdu -Mdir "$out/obj" -o "$out/fc_tb" \
   +incdir+rtl \
-  -CFLAGS "-std=c++17 -O2 -DVL_USER_STOP -I$repo/dv/tb -I$repo/dv/model -I$repo/sw" \
-  $sources $probes dv/tb/*.cpp $model
+  -CFLAGS "-std=c++17 -O2 -DVL_USER_STOP -I$repo/dv/tb -I$repo/dv/common -I$repo/dv/model -I$repo/sw" \
+  $sources $probes dv/tb/*.cpp dv/common/*.cpp $model

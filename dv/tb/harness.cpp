@@ -6,10 +6,6 @@
 
 #include "Vfc_cdu.h"
 
-void fail(const std::string& reason) { throw TestFailure(reason); }
-
-std::string rtl_stop_location;
-
 void LinkDriver::start(int64_t module_time) {
   running = true;
   need_first_heartbeat_ = true;

@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "axi_memory.h"
+#include "testbench.h"
 
 class Vfc_cdu;
 class VerilatedContext;
@@ -26,14 +27,6 @@ constexpr int64_t kSkewBound = 128000;
 // 2353 ps per cycle in 15.625 ps units, kept exact as a ratio
 constexpr int64_t kCycleLsbNum = 150592;
 constexpr int64_t kCycleLsbDen = 1000;
-
-struct TestFailure : std::runtime_error {
-  explicit TestFailure(const std::string& what) : std::runtime_error(what) {}
-};
-
-[[noreturn]] void fail(const std::string& reason);
-
-extern std::string rtl_stop_location;
 
 inline int64_t cycles_to_lsb(int64_t cycles) { return cycles * kCycleLsbNum / kCycleLsbDen; }
 

@@ -10,10 +10,6 @@
 
 #include "Vfc_dig.h"
 
-void fail(const std::string& reason) { throw TestFailure(reason); }
-
-std::string rtl_stop_location;
-
 Harness::Harness(uint64_t seed) : rng(seed) {
   context_ = std::make_unique<VerilatedContext>();
   context_->randReset(2);

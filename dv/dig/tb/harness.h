@@ -11,6 +11,7 @@
 #include "beat.h"
 #include "cascade_driver.h"
 #include "link_sink.h"
+#include "testbench.h"
 
 class Vfc_dig;
 class VerilatedContext;
@@ -21,14 +22,6 @@ class VerilatedContext;
 #endif
 constexpr int kChannels = FC_DIG_CHANNELS;
 constexpr unsigned kSampleMax = 4095;
-
-struct TestFailure : std::runtime_error {
-  explicit TestFailure(const std::string& what) : std::runtime_error(what) {}
-};
-
-[[noreturn]] void fail(const std::string& reason);
-
-extern std::string rtl_stop_location;
 
 // ADC samples of every channel for one cycle, from a SiPM model or a pulse list
 class SampleSource {

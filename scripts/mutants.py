@@ -248,12 +248,11 @@ def regression_tests():
     return entries
 
 
-# Mutant builds compile the generated C++ at -O1. The testbench's own -O2 comes from -CFLAGS and so
-# follows every optimization variable of verilated.mk except CFG_CXXFLAGS_STD, which is empty here
-# and is appended after it. Small output files let ccache reuse every file that a one-line change
-# leaves alone. Case tables are named after their contents and declared in the shared header, which
-# every file includes, so -fno-table keeps a changed case from recompiling them all.
-MUTANT_VERILATOR_ARGS = "-MAKEFLAGS CFG_CXXFLAGS_STD=-O1 --output-split 4000 --output-split-cfuncs 1000 -fno-table"
+# Mutant builds take the compile levels of every testbench build. Small output files, without
+# grouping, let ccache reuse every file that a one-line change leaves alone. Case tables are named
+# after their contents and declared in the shared header, which every file includes, so -fno-table
+# keeps a changed case from recompiling them all.
+MUTANT_VERILATOR_ARGS = "--output-groups 0 --output-split 4000 --output-split-cfuncs 1000 -fno-table"
 
 
 def build_environment(build_jobs, size=0):

@@ -29,8 +29,9 @@ probes=${PROBES-$(ls dv/tb/*.sv 2>/dev/null || true)}
 model=$(ls dv/model/*.cpp | grep -v selftest)
 
 # PARAMS carries -G overrides of a build configuration, EXTRA_VERILATOR_ARGS adds options such as coverage
-verilator --cc --exe --build --assert -O2 -j "$jobs" --output-groups 0 ${PARAMS:-} ${EXTRA_VERILATOR_ARGS:-} \
+verilator --cc --exe --build --assert -O2 -j "$jobs" --output-groups 0 ${PARAMS:-} \
+  -f dv/common/verilator.f ${EXTRA_VERILATOR_ARGS:-} \
   --top-module fc_cdu -Mdir "$out/obj" -o "$out/fc_tb" \
   +incdir+rtl \
-  -CFLAGS "-std=c++17 -O2 -DVL_USER_STOP -I$repo/dv/tb -I$repo/dv/common -I$repo/dv/model -I$repo/sw" \
+  -CFLAGS "-std=c++17 -DVL_USER_STOP -I$repo/dv/tb -I$repo/dv/common -I$repo/dv/model -I$repo/sw" \
   $sources $probes dv/tb/*.cpp dv/common/*.cpp $model

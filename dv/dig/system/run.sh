@@ -17,10 +17,10 @@ export CCACHE_DIR="${CCACHE_DIR:-$repo/build/ccache}"
 export CCACHE_BASEDIR="$repo"
 export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
 
-verilator --cc --exe --build --assert -O2 -j "$jobs" --output-groups 0 \
+verilator --cc --exe --build --assert -O2 -j "$jobs" --output-groups 0 -f dv/common/verilator.f \
   --top-module fc_dig_system -Mdir "$out/obj" -o "$out/fc_dig_system" \
   +incdir+rtl \
-  -CFLAGS "-std=c++17 -O2 -DVL_USER_STOP -I$repo/dv/dig/tb -I$repo/sw" \
+  -CFLAGS "-std=c++17 -DVL_USER_STOP -I$repo/dv/dig/tb -I$repo/sw" \
   $sources dv/dig/system/fc_dig_system.sv \
   dv/dig/system/system_main.cpp dv/dig/tb/sipm.cpp
 

@@ -24,8 +24,9 @@ channels=${channels:-64}
 
 model=$(ls dv/dig/model/*.cpp 2>/dev/null | grep -v selftest || true)
 
-verilator --cc --exe --build --assert -O2 -j "$jobs" --output-groups 0 ${PARAMS:-} ${EXTRA_VERILATOR_ARGS:-} \
+verilator --cc --exe --build --assert -O2 -j "$jobs" --output-groups 0 ${PARAMS:-} \
+  -f dv/common/verilator.f ${EXTRA_VERILATOR_ARGS:-} \
   --top-module fc_dig -Mdir "$out/obj" -o "$out/fc_dig_tb" \
   +incdir+rtl \
-  -CFLAGS "-std=c++17 -O2 -DVL_USER_STOP -DFC_DIG_CHANNELS=$channels -I$repo/dv/dig/tb -I$repo/dv/common -I$repo/dv/dig/model -I$repo/sw" \
+  -CFLAGS "-std=c++17 -DVL_USER_STOP -DFC_DIG_CHANNELS=$channels -I$repo/dv/dig/tb -I$repo/dv/common -I$repo/dv/dig/model -I$repo/sw" \
   $sources dv/dig/tb/*.cpp dv/common/*.cpp $model

@@ -14,11 +14,11 @@ status=0
 coverage=${FC_COVERAGE_DIR:-}
 
 for delayed in 1 0; do
-  (cd "$root" && verilator --cc --exe --build --assert -O2 -j "${JOBS:-$(nproc)}" --output-groups 0 \
+  (cd "$root" && verilator --cc --exe --build --assert -O2 -j "${JOBS:-$(nproc)}" -f dv/common/verilator.f ${EXTRA_VERILATOR_ARGS:-} --output-groups 0 \
     --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style \
     -Irtl -GDelayedEn=$delayed --top-module tb_coinc ${coverage:+--coverage-user} \
-    -CFLAGS "-O2 -std=c++17" \
+    -CFLAGS "-std=c++17" \
     --Mdir "$out/delayed$delayed" -o tb_coinc \
     "${sources[@]}" "$here/tb_coinc.sv" "$here/coinc_tb.cpp") >"$out/build_delayed$delayed.log" 2>&1 || {
     echo "build failed for DelayedEn=$delayed, see $out/build_delayed$delayed.log"

@@ -8,9 +8,9 @@ mkdir -p "$build"
 coverage=${FC_COVERAGE_DIR:-}
 
 cd "$root"
-verilator --cc --exe --build -j "${JOBS:-$(nproc)}" --output-groups 0 --assert -Wno-fatal ${coverage:+--coverage-user} \
+verilator --cc --exe --build -j "${JOBS:-$(nproc)}" -f dv/common/verilator.f ${EXTRA_VERILATOR_ARGS:-} --output-groups 0 --assert -Wno-fatal ${coverage:+--coverage-user} \
   -Mdir "$build/obj" -Irtl \
-  -CFLAGS "-O2 -std=c++17" \
+  -CFLAGS "-std=c++17" \
   --top-module tb_hist \
   rtl/fc_pkg.sv rtl/fc_fifo.sv rtl/fc_ram_1r1w.sv \
   rtl/fc_hist_*.sv rtl/fc_hist.sv \

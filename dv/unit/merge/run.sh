@@ -14,11 +14,11 @@ coverage_runs=0
 
 for links in 2 4 32; do
   dir="$out/n$links"
-  (cd "$root" && verilator --cc --exe --build --assert -O2 -j "${JOBS:-$(nproc)}" --output-groups 0 \
+  (cd "$root" && verilator --cc --exe --build --assert -O2 -j "${JOBS:-$(nproc)}" -f dv/common/verilator.f ${EXTRA_VERILATOR_ARGS:-} --output-groups 0 \
     --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style \
     -Irtl -GNumLinks="$links" --top-module fc_merge \
-    -CFLAGS "-O2 -std=c++17 -DNUM_LINKS=$links" \
+    -CFLAGS "-std=c++17 -DNUM_LINKS=$links" \
     --Mdir "$dir" -o tb_merge \
     "${sources[@]}" "$here/tb_merge.cpp") >"$out/build_n$links.log" 2>&1 || {
     echo "build failed for NumLinks=$links, see $out/build_n$links.log"
@@ -31,11 +31,11 @@ link_sources=(rtl/fc_pkg.sv rtl/fc_ram_1r1w.sv rtl/fc_fifo.sv rtl/fc_skid.sv rtl
   rtl/fc_merge_node.sv rtl/fc_merge.sv dv/unit/merge/tb_links.sv)
 for links in 4 32; do
   dir="$out/links_n$links"
-  (cd "$root" && verilator --cc --exe --build --assert -O2 -j "${JOBS:-$(nproc)}" \
+  (cd "$root" && verilator --cc --exe --build --assert -O2 -j "${JOBS:-$(nproc)}" -f dv/common/verilator.f ${EXTRA_VERILATOR_ARGS:-} \
     --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style \
     -Irtl -GNumLinks="$links" --top-module tb_links ${coverage:+--coverage-user} \
-    -CFLAGS "-O2 -std=c++17 -DNUM_LINKS=$links" \
+    -CFLAGS "-std=c++17 -DNUM_LINKS=$links" \
     --Mdir "$dir" -o tb_links \
     "${link_sources[@]}" "$here/tb_links.cpp") >"$out/build_links_n$links.log" 2>&1 || {
     echo "build failed for the link bench with NumLinks=$links, see $out/build_links_n$links.log"

@@ -6,11 +6,11 @@ here=dv/dig/unit/channel
 mkdir -p "$out"
 
 sources=(rtl/fc_pkg.sv rtl/fc_dig_pkg.sv rtl/fc_dig_channel.sv "$here/tb_channel.sv")
-(cd "$root" && verilator --cc --exe --build --assert -O2 -j "${JOBS:-$(nproc)}" \
+(cd "$root" && verilator --cc --exe --build --assert -O2 -j "${JOBS:-$(nproc)}" -f dv/common/verilator.f ${EXTRA_VERILATOR_ARGS:-} \
   --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style \
   -Irtl --top-module tb_channel \
-  -CFLAGS "-O2 -std=c++17" \
+  -CFLAGS "-std=c++17" \
   --Mdir "$out/obj" -o tb_channel \
   "${sources[@]}" "$here/tb_channel.cpp") >"$out/build.log" 2>&1 || {
   echo "build failed, see $out/build.log"

@@ -8,10 +8,10 @@ mkdir -p "$out"
 build() {
   local name=$1
   shift
-  (cd "$root" && verilator --cc --exe --build --assert -O2 -j "${JOBS:-$(nproc)}" \
+  (cd "$root" && verilator --cc --exe --build --assert -O2 -j "${JOBS:-$(nproc)}" -f dv/common/verilator.f ${EXTRA_VERILATOR_ARGS:-} \
     --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style \
-    -Irtl -CFLAGS "-O2 -std=c++17" \
+    -Irtl -CFLAGS "-std=c++17" \
     --Mdir "$out/$name" "$@") >"$out/build_$name.log" 2>&1 || {
     echo "build of $name failed, see $out/build_$name.log"
     exit 1

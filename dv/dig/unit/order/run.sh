@@ -5,10 +5,10 @@ out="$(realpath -m "${1:-$root/build/dig/order}")"
 here=dv/dig/unit/order
 mkdir -p "$out"
 
-(cd "$root" && verilator --cc --exe --build --assert -O2 -j "${JOBS:-$(nproc)}" \
+(cd "$root" && verilator --cc --exe --build --assert -O2 -j "${JOBS:-$(nproc)}" -f dv/common/verilator.f ${EXTRA_VERILATOR_ARGS:-} \
   --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style \
-  -Irtl -CFLAGS "-O2 -std=c++17" \
+  -Irtl -CFLAGS "-std=c++17" \
   --Mdir "$out/obj" --top-module tb_order -o order_tb \
   rtl/fc_pkg.sv rtl/fc_dig_pkg.sv rtl/fc_fifo.sv rtl/fc_dig_sort.sv rtl/fc_dig_cascade.sv \
   rtl/fc_dig_link.sv "$here/tb_order.sv" "$here/order_tb.cpp") >"$out/build.log" 2>&1 || {

@@ -51,7 +51,9 @@ BLOCKS = {
         "binary": "fc_tb",
         "unit_benches": "dv/unit",
         "regression": "dv/tests/cases/regression.list",
+        "lists": "dv/tests/cases/*.list",
         "size": "NumLinks",
+        "configs": {},
         "units": {
             "fc_ingress": ("ingress", "top:scan_random"),
             "fc_merge": ("merge", "unit:merge"),
@@ -73,7 +75,9 @@ BLOCKS = {
         "binary": "fc_dig_tb",
         "unit_benches": "dv/dig/unit",
         "regression": "dv/tests/cases/dig/*.list",
+        "lists": "dv/tests/cases/dig/*.list",
         "size": "Channels",
+        "configs": {"ch8": 8, "ch16": 16},
         "units": {
             "fc_dig_channel": ("channel", "unit:channel"),
             "fc_dig_collect": ("collect", "top:random_mix:6"),
@@ -85,14 +89,6 @@ BLOCKS = {
             "fc_dig_csr": ("csr", "top:random_mix:6"),
         },
     },
-}
-
-# The smallest size at which each top-level test runs unchanged. Mutants of a row whose test is
-# listed are built and run at that size first, and at the full size only if they survive it.
-REDUCED_SIZE = {
-    "cdu": {"smoke": 4, "table_readback": 4, "list_flush": 4},
-    "dig": {"random_mix": 8, "time_load": 8, "heartbeat_spacing": 8, "cascade_reenable": 8,
-            "cascade_errors": 8, "reset_access": 8},
 }
 
 block_name = "cdu"
@@ -323,8 +319,7 @@ def top_test(row):
 
 # The unmodified testbench is built in a copy laid out like a mutant's, so the compiler cache holds
 # every object a mutant leaves alone, and each top-level test must pass on it, or its failure on a
-# mutant would prove nothing. One build serves each size: the reduced sizes that the rows' tests
-# need, built first, and the full size, built only when a row needs it.
+# mutant would prove nothing. One build serves each size that the rows' tests need.
 class WarmUp:
     def __init__(self, rows, build, survey, timeout):
         self.tests = sorted({top_test(row) for row in rows if row["test"].startswith("top:")})
@@ -337,7 +332,7 @@ class WarmUp:
         self.guard = threading.Lock()
 
     def size_of(self, test):
-        return 0 if self.survey else REDUCED_SIZE[block_name].get(test[0], 0)
+        return 0 if self.survey else list_size(test)
 
     def sizes(self):
         return sorted({self.size_of(test) for test in self.tests})
@@ -348,7 +343,7 @@ class WarmUp:
             lock = self.locks.setdefault(size, threading.Lock())
         with lock:
             if size not in self.passed:
-                tests = self.tests if not size else [test for test in self.tests if self.size_of(test) == size]
+                tests = [test for test in self.tests if self.size_of(test) == size]
                 self.passed[size] = self.check(size, tests)
             return self.passed[size]
 
@@ -388,21 +383,29 @@ class WarmUp:
             self.cpu += seconds
 
 
+# A top-level row is built and run at the smallest size at which the test lists run its test and
+# seed, and at the full size when no reduced configuration of the lists runs them.
+def list_size(test):
+    sizes = []
+    for path in glob.glob(block["lists"]):
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split()
+                if line.lstrip().startswith("#") or fields[:2] != list(test):
+                    continue
+                sizes.append(block["configs"].get(fields[2], 0) if len(fields) > 2 else 0)
+    return min(sizes, key=lambda size: size or 1 << 20, default=0)
+
+
 def run_one(row, build, timeout, survey, warm):
     kind, name = row["test"].split(":", 1)
     if kind != "top":
         return attempt(row, build, timeout, False, 0)
     test = top_test(row)
     size = warm.size_of(test)
-    cpu = 0.0
-    if size and test in warm.at(size):
-        outcome, killers, cpu = attempt(row, build, timeout, False, size)
-        if outcome in ("killed", "line-gone", "no-build"):
-            return outcome, killers, cpu
-    if test not in warm.at(0):
-        return "unchecked", [], cpu
-    outcome, killers, seconds = attempt(row, build, timeout, survey, 0)
-    return outcome, killers, cpu + seconds
+    if test not in warm.at(size):
+        return "unchecked", [], 0.0
+    return attempt(row, build, timeout, survey, size)
 
 
 # returns the outcome, the tests that killed the mutant and the CPU seconds of its build and runs
@@ -434,11 +437,15 @@ def attempt(row, build, timeout, survey, size):
     codes = []
     cpu = 0.0
     with open(log_path, "w") as log:
-        # a mutant that does not elaborate is no kill, and its row leaves the table
-        code, cpu = run_limited(f"verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -f {block['filelist']} "
-                                f"--top-module {block['top']}", copy, log, environment, timeout)
-        if code != 0:
-            return "no-build", [], cpu
+        # A mutant that does not elaborate is no kill, and its row leaves the table. A unit testbench
+        # fails alike on a build error and on a test, so its rows are elaborated in the block's top
+        # first. The top-level build stops on any error that elaboration finds.
+        if kind == "unit":
+            code, cpu = run_limited(f"verilator --lint-only -Wno-fatal -Wno-lint -Wno-style "
+                                    f"-f {block['filelist']} --top-module {block['top']}", copy, log,
+                                    environment, timeout)
+            if code != 0:
+                return "no-build", [], cpu
         for command in [build_command] + [test_command(test, seed, size) for test, seed in tests]:
             limit = min(timeout, 900) if command != build_command else timeout
             code, seconds = run_limited(command, copy, log, environment, limit)

@@ -13,10 +13,11 @@ rm -rf "${results:?}"/*
 known=$(sed -n '/^## Known issues/,/^## [^K]/p' README.md | grep -oE '^- (`[^`]+`(, | and )?)+' |
   grep -oE '`[^`]+`' | tr -d '`' || true)
 
+# every run and build leaves its CPU seconds (user and system) in a .cpu file beside its log
 run_one() {
-  local name=$1
+  local name=$1 TIMEFORMAT="%U %S"
   shift
-  if "$@" >"$results/$name.log" 2>&1; then
+  if { time "$@" >"$results/$name.log" 2>&1; } 2>"$results/$name.cpu"; then
     echo PASS >"$results/$name.status"
   else
     echo FAIL >"$results/$name.status"
@@ -116,14 +117,17 @@ configs=$(grep . <<<"$configs" || true)
 # one testbench build for each configuration named in the lists
 build_config() {
   local key=$1 block=${1%%.*} config=${1#*.}
-  local log="$results/build_$key.log"
-  if [ "$config" = default ] && [ -n "${COVERAGE_OUT:-}" ]; then
-    scripts/coverage.sh --build-only --block "$block" "$COVERAGE_OUT/$block" >"$log" 2>&1
-  else
-    PARAMS="${params[$key]}" "${builder[$block]}" "$build/$block/tb_$config" >"$log" 2>&1
-  fi
+  local log="$results/build_$key.log" TIMEFORMAT="%U %S" code
+  {
+    time if [ "$config" = default ] && [ -n "${COVERAGE_OUT:-}" ]; then
+      scripts/coverage.sh --build-only --block "$block" "$COVERAGE_OUT/$block" >"$log" 2>&1
+    else
+      PARAMS="${params[$key]}" "${builder[$block]}" "$build/$block/tb_$config" >"$log" 2>&1
+    fi
+  } 2>"$results/build_$key.cpu"
+  code=$?
   # the runs poll for the status file, so it appears whole
-  if [ $? -eq 0 ]; then
+  if [ $code -eq 0 ]; then
     echo PASS >"$results/build_$key.new"
   else
     echo FAIL >"$results/build_$key.new"
@@ -216,5 +220,20 @@ for status in "$results"/*.status; do
   fi
 done
 echo "$passed passed, $failed failed"
+
+# CPU seconds per block, where a unit or system testbench counts its own build as a run
+cpu_sum() {
+  cat "$@" 2>/dev/null | awk '{ total += $1 + $2 } END { printf "%.0f", total }'
+}
+for block in $blocks; do
+  pre=${prefix[$block]-}
+  if [ -z "$pre" ]; then
+    run_files=$(ls "$results"/*.cpu | grep -v -e '/build_' -e '/[a-z]*:' || true)
+  else
+    run_files=$(ls "$results/$pre"*.cpu 2>/dev/null || true)
+  fi
+  echo "$block CPU seconds: $(cpu_sum "$results"/build_"$block".*.cpu) in testbench builds," \
+    "$(cpu_sum $run_files) in $(wc -w <<<"$run_files") runs"
+done
 [ "$passed" -gt 0 ] || { echo "no test ran"; exit 1; }
 [ "$unexpected" -eq 0 ]

@@ -76,19 +76,24 @@ for block in $blocks; do
     rm -rf "$COVERAGE_OUT/$block/data"
     mkdir -p "$COVERAGE_OUT/$block/data"
   fi
-  found=0
+  # The unit testbenches of a block run one after another, so that hist_latency, which builds the
+  # model of hist again, takes every object from the compiler cache.
+  unit_dirs=""
   for dir in ${units[$block]}; do
-    [ -x "$dir/run.sh" ] || continue
-    found=1
-    unit=$(basename "$dir")
-    data=""
-    if [ -n "${COVERAGE_OUT:-}" ]; then
-      data="$COVERAGE_OUT/$block/data/unit_$unit"
-      mkdir -p "$data"
-    fi
-    FC_COVERAGE_DIR=$data run_one "${pre}unit_$unit" "$dir/run.sh" "$build/$block/unit_$unit" &
+    [ -x "$dir/run.sh" ] && unit_dirs+=" $dir"
   done
-  [ "$block" = cdu ] || [ "$found" -eq 1 ] || fail_run "${pre}unit" "no unit testbench in ${units[$block]}"
+  [ "$block" = cdu ] || [ -n "$unit_dirs" ] || fail_run "${pre}unit" "no unit testbench in ${units[$block]}"
+  (
+    for dir in $unit_dirs; do
+      unit=$(basename "$dir")
+      data=""
+      if [ -n "${COVERAGE_OUT:-}" ]; then
+        data="$COVERAGE_OUT/$block/data/unit_$unit"
+        mkdir -p "$data"
+      fi
+      FC_COVERAGE_DIR=$data run_one "${pre}unit_$unit" "$dir/run.sh" "$build/$block/unit_$unit"
+    done
+  ) &
 
   if [ "$block" = dig ]; then
     run_one "${pre}system" dv/dig/system/run.sh "$build/$block/system" &

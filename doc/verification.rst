@@ -180,9 +180,11 @@ top-level testbench (``dv/dig/tb``) drives every channel in every cycle from pul
 from the SiPM, shaper and ADC model (a 40 ns scintillation decay, photoelectron statistics, a
 two-pole shaper with an 8 ns rise, noise, dark counts, baseline drift and clipping), plays upstream
 digitizer streams with their own heartbeats into the cascade input, and applies random back-pressure
-on the link. The model is fed the exact samples driven and gives every single, counter and interrupt
-bit. A checker on every link beat enforces the Fuchu-CDU link contract: format, time order with the
-37-bit extension, the heartbeat promise, no step of 2^14 LSB or more, and heartbeat spacing.
+on the link. It shares the APB requester, the test main and the failure hooks in ``dv/common`` with
+the top-level testbench of ``fc_cdu``. The model is fed the exact samples driven and gives every
+single, counter and interrupt bit. A checker on every link beat enforces the Fuchu-CDU link
+contract: format, time order with the 37-bit extension, the heartbeat promise, no step of 2^14 LSB
+or more, and heartbeat spacing.
 
 .. list-table::
    :header-rows: 1
@@ -220,6 +222,45 @@ counters agree. The ordering protocol is model-checked in Murphi (*Digitizer ord
 Run for this release: ``make lint``, ``make elab``, ``make test`` and ``make mutants`` for the
 digitizer, and its Murphi model in ``make model``. Not run yet: coverage of the digitizer RTL,
 formal proofs, synthesis of the whole block, layout and gate-level simulation.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs ccache when it is missing, checks that every other tool it needs is on the
+path, and runs ``make ci``. Its stages run side by side in four lanes, the longest first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - lane
+     - stages
+   * - mutants
+     - ``make mutants``
+   * - tests
+     - ``make test``, with the default configuration of each block built for coverage, then the
+       coverage report of ``fc_cdu`` from the data those runs wrote
+   * - formal
+     - ``make formal``
+   * - lint
+     - ``make lint``, then ``make elab``
+
+The test and mutant lanes run at the lowest priority, so that the proofs, which have wall-clock
+limits, get the processors first. A failing stage fails ``make ci`` once every lane has ended.
+Every stage takes ``JOBS`` as the number of parallel jobs for its own builds and runs.
+
+``make ci`` writes the wall, user and system seconds of every stage and of the whole run to
+``build/ci_times.txt``. ``make test`` leaves the CPU seconds of every testbench build and run in a
+``.cpu`` file beside its log in ``build/results`` and ends with the sum for each block, in which a
+unit or system testbench counts its own build as a run. Each mutant row prints its CPU seconds.
+
+Every testbench build reads its compile levels from ``dv/common/verilator.f``: ``-O1`` for the code
+that runs every cycle, which runs as fast as at ``-O2`` and compiles in half the time, and ``-O0``
+for constructors and initial blocks, which run once. Every Verilator build of the test, coverage and
+mutant stages goes through one ccache store in ``build/ccache``. In a clean clone the store starts
+empty, so it serves only the reuse within the run: the testbench objects that the configurations of
+a block share, the objects that a mutant leaves unchanged, and the model of ``dv/unit/hist`` that
+``hist_latency`` builds again. The unit testbenches of a block run one after another for that
+reason.
 
 Release
 -------
@@ -350,34 +391,37 @@ Running
 
 ``scripts/mutants.py run --block <block> --units "<units>"`` takes the rows of those units from the
 block's table (``--ids`` adds rows by number). For every row it copies ``rtl/``, ``dv/``,
-``scripts/`` and ``sw/`` into the build folder, applies the fault, elaborates the block's top with
-Verilator, builds the row's test and runs it. A failing test kills the mutant, and this includes an
-assertion and the testbench watchdog. A build error and a time-out (``--timeout``, 1,800 CPU seconds
-by default) are never kills, and neither is a row whose unit testbench does not exist.
+``scripts/`` and ``sw/`` into the build folder, applies the fault, builds the row's test and runs
+it. A failing test kills the mutant, and this includes an assertion and the testbench watchdog. A
+build error and a time-out (``--timeout``, 1,800 CPU seconds by default) are never kills, and
+neither is a row whose unit testbench does not exist. A unit testbench script fails alike on a build
+error and on a failing test, so a row that runs one is first elaborated in the block's top with
+Verilator. A top-level build stops on any error that elaboration would find.
 
 Before the top-level rows run, the unmodified testbench is built in a copy laid out like a mutant's,
-and each top-level test named in the rows must pass on it. A test listed in ``REDUCED_SIZE`` of the
-script runs first at that smaller size (``NumLinks`` or ``Channels``), with its own unmodified
-build, and a mutant that survives there runs again at the full size. The full-size unmodified build
-is made only when a row needs it. ``smoke``, ``table_readback`` and ``list_flush`` run at 4 links.
-``scan_random``, whose scans use the crystals of all 32 links, ``list_stall`` and ``epoch_switch``,
-whose table loads are refused at 4 links, and ``link_enable``, which drives 9 links, run at the full
-size. A top-level run takes a few seconds (``scan_random`` about 2.5 s), so a mutant's cost is
-almost all in its build.
+and each top-level test named in the rows must pass on it. A top-level row is built and run at the
+smallest size at which the block's test lists run its test and seed, with one unmodified build per
+size. Every top-level row of ``dig`` runs at ``Channels`` 8, because each of its tests runs in a
+``ch8`` entry of the lists. The lists of ``fc_cdu`` run every test at 32 links, so its rows run at
+the full size. A top-level run takes a few seconds (``scan_random`` about 2.5 s), so a mutant's cost
+is almost all in its build.
 
-Mutant builds compile the generated C++ at ``-O1``, and Verilator splits its output into files of
-about 4,000 statements (``--output-split 4000 --output-split-cfuncs 1000``) and leaves out case
-tables (``-fno-table``). Every build goes through ccache, which ``.ci/run`` installs, with its store
-in the build folder. The testbench build gives Verilator paths relative to the repository and turns
-output grouping off, so a mutant generates the same C++ as the unmodified design wherever its line
-does not reach, and only those files are compiled again. A case table is named after its contents
-and declared in the header that every generated file includes, which is why tables are left out. A
-fault that changes another declaration in that header still recompiles every file.
+Mutant builds take the compile levels of every testbench build, and Verilator splits its output into
+files of about 4,000 statements (``--output-split 4000 --output-split-cfuncs 1000``) with output
+grouping off and leaves out case tables (``-fno-table``). The unit testbench scripts take the same
+options through ``EXTRA_VERILATOR_ARGS``. Every build goes through ccache, which ``.ci/run``
+installs, with its store in the build folder. The testbench build gives Verilator paths relative to
+the repository and turns output grouping off, so a mutant generates the same C++ as the unmodified
+design wherever its line does not reach, and only those files are compiled again. A case table is
+named after its contents and declared in the header that every generated file includes, which is why
+tables are left out. A fault that changes another declaration in that header still recompiles every
+file.
 
 Every task of a run takes one processor, and ``--jobs`` (``JOBS`` under ``make mutants``) of them
-run at once: the equivalence proofs, the unmodified builds, and the rows. The run ends with the
-count of killed, waived and surviving rows and its wall time, and ``--record`` writes ``killed`` into
-the status column.
+run at once: the equivalence proofs, the unmodified builds, and the rows. Each row's line gives its
+outcome and CPU seconds. The run ends with the numbers of killed, proved equivalent, waived and not
+killed rows, its wall time, and the CPU seconds of the rows, the unmodified builds and the proofs.
+``--record`` writes ``killed`` into the status column.
 
 ``--survey`` runs, after the row's own test, every default-configuration entry of the block's
 regression list against each top-level mutant at the full size and lists the tests that kill it.

@@ -51,7 +51,9 @@ BLOCKS = {
         "binary": "fc_tb",
         "unit_benches": "dv/unit",
         "regression": "dv/tests/cases/regression.list",
+        "lists": "dv/tests/cases/*.list",
         "size": "NumLinks",
+        "configs": {},
         "units": {
             "fc_ingress": ("ingress", "top:scan_random"),
             "fc_merge": ("merge", "unit:merge"),
@@ -73,7 +75,9 @@ BLOCKS = {
         "binary": "fc_dig_tb",
         "unit_benches": "dv/dig/unit",
         "regression": "dv/tests/cases/dig/*.list",
+        "lists": "dv/tests/cases/dig/*.list",
         "size": "Channels",
+        "configs": {"ch8": 8, "ch16": 16},
         "units": {
             "fc_dig_channel": ("channel", "unit:channel"),
             "fc_dig_collect": ("collect", "top:random_mix:6"),
@@ -85,14 +89,6 @@ BLOCKS = {
             "fc_dig_csr": ("csr", "top:random_mix:6"),
         },
     },
-}
-
-# The smallest size at which each top-level test runs unchanged. Mutants of a row whose test is
-# listed are built and run at that size first, and at the full size only if they survive it.
-REDUCED_SIZE = {
-    "cdu": {"smoke": 4, "table_readback": 4, "list_flush": 4},
-    "dig": {"random_mix": 8, "time_load": 8, "heartbeat_spacing": 8, "cascade_reenable": 8,
-            "cascade_errors": 8, "reset_access": 8},
 }
 
 block_name = "cdu"
@@ -248,12 +244,11 @@ def regression_tests():
     return entries
 
 
-# Mutant builds compile the generated C++ at -O1. The testbench's own -O2 comes from -CFLAGS and so
-# follows every optimization variable of verilated.mk except CFG_CXXFLAGS_STD, which is empty here
-# and is appended after it. Small output files let ccache reuse every file that a one-line change
-# leaves alone. Case tables are named after their contents and declared in the shared header, which
-# every file includes, so -fno-table keeps a changed case from recompiling them all.
-MUTANT_VERILATOR_ARGS = "-MAKEFLAGS CFG_CXXFLAGS_STD=-O1 --output-split 4000 --output-split-cfuncs 1000 -fno-table"
+# Mutant builds take the compile levels of every testbench build. Small output files, without
+# grouping, let ccache reuse every file that a one-line change leaves alone. Case tables are named
+# after their contents and declared in the shared header, which every file includes, so -fno-table
+# keeps a changed case from recompiling them all.
+MUTANT_VERILATOR_ARGS = "--output-groups 0 --output-split 4000 --output-split-cfuncs 1000 -fno-table"
 
 
 def build_environment(build_jobs, size=0):
@@ -278,6 +273,38 @@ def test_command(test, seed, size):
     return f"build/tb/{block['binary']} +test={test} +seed={seed}{links}"
 
 
+# A command runs in a process group of its own, under a CPU limit per process and a wall-clock
+# limit four times as long, which catches a process that waits without using the CPU. It returns
+# the exit code, None when a limit stopped it, and the CPU seconds of the group.
+def stop_group(pid):
+    try:
+        os.killpg(pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
+
+
+def run_limited(command, cwd, log, environment, limit):
+    log.write(f"== {command}\n")
+    log.flush()
+    start = log.tell()
+    process = subprocess.Popen(["bash", "-c", f"ulimit -S -t {limit}; {command}"], cwd=cwd, stdout=log,
+                               stderr=subprocess.STDOUT, env=environment, start_new_session=True)
+    timer = threading.Timer(4 * limit, stop_group, (process.pid,))
+    timer.start()
+    _, status, usage = os.wait4(process.pid, 0)
+    timer.cancel()
+    code = process.returncode = os.waitstatus_to_exitcode(status)
+    cpu = usage.ru_utime + usage.ru_stime
+    with open(log.name) as output:
+        output.seek(start)
+        stopped = re.search(r"CPU time limit exceeded|\bKilled\b", output.read())
+    if code in (-signal.SIGXCPU, 128 + signal.SIGXCPU, -signal.SIGKILL, 128 + signal.SIGKILL) or stopped:
+        code = None
+    log.write(f"== exit {code}, {cpu:.0f} CPU s\n")
+    log.flush()
+    return code, cpu
+
+
 def copy_sources(copy):
     shutil.rmtree(copy, ignore_errors=True)
     os.makedirs(copy)
@@ -292,19 +319,20 @@ def top_test(row):
 
 # The unmodified testbench is built in a copy laid out like a mutant's, so the compiler cache holds
 # every object a mutant leaves alone, and each top-level test must pass on it, or its failure on a
-# mutant would prove nothing. One build serves each size: the reduced sizes that the rows' tests
-# need, built first, and the full size, built only when a row needs it.
+# mutant would prove nothing. One build serves each size that the rows' tests need.
 class WarmUp:
-    def __init__(self, rows, build, survey):
+    def __init__(self, rows, build, survey, timeout):
         self.tests = sorted({top_test(row) for row in rows if row["test"].startswith("top:")})
         self.build = build
         self.survey = survey
+        self.timeout = timeout
+        self.cpu = 0.0
         self.locks = {}
         self.passed = {}
         self.guard = threading.Lock()
 
     def size_of(self, test):
-        return 0 if self.survey else REDUCED_SIZE[block_name].get(test[0], 0)
+        return 0 if self.survey else list_size(test)
 
     def sizes(self):
         return sorted({self.size_of(test) for test in self.tests})
@@ -315,7 +343,7 @@ class WarmUp:
             lock = self.locks.setdefault(size, threading.Lock())
         with lock:
             if size not in self.passed:
-                tests = self.tests if not size else [test for test in self.tests if self.size_of(test) == size]
+                tests = [test for test in self.tests if self.size_of(test) == size]
                 self.passed[size] = self.check(size, tests)
             return self.passed[size]
 
@@ -324,30 +352,49 @@ class WarmUp:
         copy = os.path.join(self.build, name)
         copy_sources(copy)
         build_log = os.path.join(self.build, f"{name}.log")
+        environment = build_environment(1, size)
         with open(build_log, "w") as log:
-            code = subprocess.run(["bash", "-c", f"{block['testbench']} build/tb"], cwd=copy, stdout=log,
-                                  stderr=subprocess.STDOUT, env=build_environment(1, size)).returncode
+            code, cpu = run_limited(f"{block['testbench']} build/tb", copy, log, environment, self.timeout)
         label = f" at {block['size']}={size}" if size else ""
         if code != 0:
             print(f"unmodified design does not build{label}, see {build_log}", flush=True)
+            self.add_cpu(cpu)
             return set()
         passed = set()
         for test in tests:
             with open(os.path.join(self.build, f"{name}_{test[0]}_{test[1]}.log"), "w") as log:
-                command = test_command(test[0], test[1], size)
-                log.write(f"== {command}\n")
-                log.flush()
-                if subprocess.run(["bash", "-c", command], cwd=copy, stdout=log,
-                                  stderr=subprocess.STDOUT).returncode == 0:
-                    passed.add(test)
+                code, seconds = run_limited(test_command(test[0], test[1], size), copy, log, environment,
+                                            min(self.timeout, 900))
+            cpu += seconds
+            if code == 0:
+                passed.add(test)
+        self.add_cpu(cpu)
         if passed:
-            print(f"unmodified design passes{label}: {' '.join(f'{t}:{s}' for t, s in sorted(passed))}",
-                  flush=True)
+            print(f"unmodified design passes{label}: {' '.join(f'{t}:{s}' for t, s in sorted(passed))}, "
+                  f"{cpu:.0f} CPU s", flush=True)
         if set(tests) - passed:
             print(f"unmodified design fails{label}: "
                   f"{' '.join(f'{t}:{s}' for t, s in sorted(set(tests) - passed))}, see {self.build}/{name}_*.log",
                   flush=True)
         return passed
+
+    def add_cpu(self, seconds):
+        with self.guard:
+            self.cpu += seconds
+
+
+# A top-level row is built and run at the smallest size at which the test lists run its test and
+# seed, and at the full size when no reduced configuration of the lists runs them.
+def list_size(test):
+    sizes = []
+    for path in glob.glob(block["lists"]):
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split()
+                if line.lstrip().startswith("#") or fields[:2] != list(test):
+                    continue
+                sizes.append(block["configs"].get(fields[2], 0) if len(fields) > 2 else 0)
+    return min(sizes, key=lambda size: size or 1 << 20, default=0)
 
 
 def run_one(row, build, timeout, survey, warm):
@@ -356,35 +403,25 @@ def run_one(row, build, timeout, survey, warm):
         return attempt(row, build, timeout, False, 0)
     test = top_test(row)
     size = warm.size_of(test)
-    if size and test in warm.at(size):
-        outcome, killers = attempt(row, build, timeout, False, size)
-        if outcome in ("killed", "line-gone", "no-build"):
-            return outcome, killers
-    if test not in warm.at(0):
-        return "unchecked", []
-    return attempt(row, build, timeout, survey, 0)
+    if test not in warm.at(size):
+        return "unchecked", [], 0.0
+    return attempt(row, build, timeout, survey, size)
 
 
+# returns the outcome, the tests that killed the mutant and the CPU seconds of its build and runs
 def attempt(row, build, timeout, survey, size):
     suffix = f"_size{size}" if size else ""
     copy = os.path.join(build, f"m{row['id']}{suffix}")
     copy_sources(copy)
     if not apply(row, copy):
-        return "line-gone", []
-
-    # a mutant that does not elaborate is no kill, and its row leaves the table
-    elaborate = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                                "-f", block["filelist"], "--top-module", block["top"]],
-                               cwd=copy, capture_output=True, text=True)
-    if elaborate.returncode != 0:
-        return "no-build", []
+        return "line-gone", [], 0.0
 
     kind, name = row["test"].split(":", 1)
     tests = []
     if kind == "unit":
         script = f"{block['unit_benches']}/{name}/run.sh"
         if not os.path.exists(os.path.join(copy, script)):
-            return "no-test", []
+            return "no-test", [], 0.0
         build_command = f"{script} build/unit"
     else:
         test, seed = top_test(row)
@@ -393,33 +430,27 @@ def attempt(row, build, timeout, survey, size):
         if survey:
             tests += [entry for entry in regression_tests() if entry != tests[0]]
 
+    # The limits count the CPU seconds of each process, so a loaded machine cannot turn a slow mutant
+    # into a survivor. A run stopped by its limit counts as a timeout, never as a kill.
     environment = build_environment(1, size)
     log_path = os.path.join(build, f"m{row['id']}{suffix}.log")
-    # The limits count the CPU seconds of each process, so a loaded machine cannot turn a slow mutant
-    # into a survivor. A run stopped by its limit counts as a timeout, never as a kill. The wall-clock
-    # limit, four times as long, catches a process that waits without using the CPU.
     codes = []
+    cpu = 0.0
     with open(log_path, "w") as log:
+        # A mutant that does not elaborate is no kill, and its row leaves the table. A unit testbench
+        # fails alike on a build error and on a test, so its rows are elaborated in the block's top
+        # first. The top-level build stops on any error that elaboration finds.
+        if kind == "unit":
+            code, cpu = run_limited(f"verilator --lint-only -Wno-fatal -Wno-lint -Wno-style "
+                                    f"-f {block['filelist']} --top-module {block['top']}", copy, log,
+                                    environment, timeout)
+            if code != 0:
+                return "no-build", [], cpu
         for command in [build_command] + [test_command(test, seed, size) for test, seed in tests]:
             limit = min(timeout, 900) if command != build_command else timeout
-            log.write(f"== {command}\n")
-            log.flush()
-            start = log.tell()
-            process = subprocess.Popen(["bash", "-c", f"ulimit -S -t {limit}; {command}"], cwd=copy, stdout=log,
-                                       stderr=subprocess.STDOUT, env=environment, start_new_session=True)
-            try:
-                code = process.wait(timeout=4 * limit)
-            except subprocess.TimeoutExpired:
-                os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
-                code = None
-            with open(log_path) as output:
-                output.seek(start)
-                stopped = re.search(r"CPU time limit exceeded|\bKilled\b", output.read())
-            if code in (-signal.SIGXCPU, 128 + signal.SIGXCPU, -signal.SIGKILL, 128 + signal.SIGKILL) or stopped:
-                code = None
+            code, seconds = run_limited(command, copy, log, environment, limit)
+            cpu += seconds
             codes.append(code)
-            log.write(f"== exit {code}\n")
             if command == build_command and code != 0:
                 break
     with open(log_path) as log:
@@ -427,10 +458,10 @@ def attempt(row, build, timeout, survey, size):
 
     # a test binary that was never built did not run, so it kills nothing
     if codes[0] is None:
-        return "timeout", []
+        return "timeout", [], cpu
     if codes[0] != 0 and (tests or re.search(r"%Error: Exiting due to|make(\[\d+\])?: \*\*\*|^build failed",
                                               text, re.MULTILINE)):
-        return "no-build", []
+        return "no-build", [], cpu
     if tests:
         killers = [f"{test}:{seed}" for (test, seed), code in zip(tests, codes[1:]) if code not in (0, None)]
         outcome = "killed" if codes[1] not in (0, None) else ("timeout" if codes[1] is None else "survived")
@@ -438,7 +469,7 @@ def attempt(row, build, timeout, survey, size):
         killers = []
         outcome = "killed" if codes[0] != 0 else "survived"
     shutil.rmtree(copy, ignore_errors=True)
-    return outcome, killers
+    return outcome, killers, cpu
 
 
 def run(build, units, ids, jobs, timeout, record, survey):
@@ -453,7 +484,7 @@ def run(build, units, ids, jobs, timeout, record, survey):
     os.makedirs(build, exist_ok=True)
     build = os.path.abspath(build)
     started = time.monotonic()
-    warm = WarmUp(rows, build, survey)
+    warm = WarmUp(rows, build, survey, timeout)
 
     # Every task takes one processor, so JOBS bounds the whole run. An equivalence claim is proved
     # again on every run. The proofs and the warm-up builds go first, because each takes longer
@@ -464,42 +495,49 @@ def run(build, units, ids, jobs, timeout, record, survey):
     top_rows = [row for row in rows if row["test"].startswith("top:")]
     results = {}
     proofs = {}
+    row_cpu = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for size in warm.sizes():
             pool.submit(warm.at, size)
         for row in claims:
-            proofs[row["id"]] = pool.submit(prove, os.path.join(build, "prove"), {row["id"]}, 1)
+            proofs[row["id"]] = pool.submit(prove_row, row, os.path.join(build, "prove"), 1)
         futures = {pool.submit(run_one, row, build, timeout, survey, warm): row
                    for row in unit_rows + top_rows}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
-            outcome, killers = future.result()
+            outcome, killers, cpu = future.result()
             results[row["id"]] = outcome
+            row_cpu += cpu
             minutes = (time.monotonic() - started) / 60
             print(f"mutant {row['id']} ({row['file']}:{row['line']}) {row['test']}: {outcome} "
-                  f"after {minutes:.1f} min", flush=True)
+                  f"after {minutes:.1f} min, {cpu:.0f} CPU s", flush=True)
             if survey:
                 print(f"  killed by: {' '.join(killers) or 'none'}", flush=True)
 
+    # a killed row needs no proof, and an equivalence claim whose proof fails is not killed
     killed = [row for row in rows if results[row["id"]] == "killed"]
+    equivalent = [row for row in rows if results[row["id"]] != "killed" and row["id"] in proofs
+                  and proofs[row["id"]].result()[0]]
     waived = [row for row in rows if results[row["id"]] != "killed"
-              and row.get("status", "").startswith(("waived", "proved-equivalent"))]
-    missed = [row for row in rows if results[row["id"]] != "killed" and row not in waived]
+              and row.get("status", "").startswith("waived")]
+    missed = [row for row in rows if row not in killed + equivalent + waived]
+    proof_cpu = sum(proof.result()[1] for proof in proofs.values())
     if record:
         for row in killed:
             row["status"] = "killed"
         write_table(table)
-    print(f"{len(killed)} killed, {len(waived)} waived, {len(missed)} not killed of {len(rows)} "
-          f"in {(time.monotonic() - started) / 60:.1f} min")
+    print(f"{len(killed)} killed, {len(equivalent)} proved equivalent, {len(waived)} waived, "
+          f"{len(missed)} not killed of {len(rows)} in {(time.monotonic() - started) / 60:.1f} min")
+    print(f"CPU seconds: {row_cpu:.0f} in mutants, {warm.cpu:.0f} in unmodified builds and runs, "
+          f"{proof_cpu:.0f} in proofs")
     for row in missed:
         print(f"  mutant {row['id']}: {results[row['id']]} ({row['file']}:{row['line']})")
 
-    # a killed row needs no proof, and at most two rows may be waived
-    unproved = sum(proofs[row["id"]].result() for row in waived if row["id"] in proofs)
+    # at most two rows of the table may be waived
     waivers = [row for row in table if row.get("status", "").startswith("waived")]
     if len(waivers) > 2:
         print(f"{len(waivers)} rows are waived, more than the two allowed")
-    return 0 if not missed and not unproved and len(waivers) <= 2 else 1
+    return 0 if not missed and len(waivers) <= 2 else 1
 
 
 def prove(build, ids, jobs):
@@ -507,36 +545,35 @@ def prove(build, ids, jobs):
     if not rows:
         print("no mutant rows with those ids")
         return 1
-    status = 0
-    for row in rows:
-        config = os.path.abspath(os.path.join(os.path.dirname(block["table"]), f"m{row['id']}.eqy"))
-        if not os.path.exists(config):
-            print(f"mutant {row['id']}: no equivalence setup in {os.path.dirname(block['table'])}/")
-            status = 1
-            continue
+    return 0 if all([prove_row(row, build, jobs)[0] for row in rows]) else 1
 
-        # the setup reads the product from gold/ and the mutant from gate/
-        work = os.path.abspath(os.path.join(build, f"p{row['id']}"))
-        shutil.rmtree(work, ignore_errors=True)
-        os.makedirs(work)
-        os.symlink(os.path.abspath("rtl"), os.path.join(work, "gold"))
-        shutil.copytree("rtl", os.path.join(work, "mutant", "rtl"))
-        if not apply(row, os.path.join(work, "mutant")):
-            print(f"mutant {row['id']}: line changed, proof not run")
-            status = 1
-            continue
-        os.symlink(os.path.join("mutant", "rtl"), os.path.join(work, "gate"))
 
-        with open(os.path.join(work, "eqy.log"), "w") as log:
-            result = subprocess.run(["eqy", "-f", "-d", "proof", "-j", str(jobs), config], cwd=work,
-                                    stdout=log, stderr=subprocess.STDOUT)
-        with open(os.path.join(work, "eqy.log")) as log:
-            text = log.read()
-        proved = result.returncode == 0 and "Successfully proved designs equivalent" in text
-        print(f"mutant {row['id']}: {'proved equivalent' if proved else 'NOT proved'} "
-              f"(log in {work}/eqy.log)", flush=True)
-        status |= 0 if proved else 1
-    return status
+# returns whether the row's mutant was proved equivalent, and the CPU seconds of the proof
+def prove_row(row, build, jobs):
+    config = os.path.abspath(os.path.join(os.path.dirname(block["table"]), f"m{row['id']}.eqy"))
+    if not os.path.exists(config):
+        print(f"mutant {row['id']}: no equivalence setup in {os.path.dirname(block['table'])}/")
+        return False, 0.0
+
+    # the setup reads the product from gold/ and the mutant from gate/
+    work = os.path.abspath(os.path.join(build, f"p{row['id']}"))
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    os.symlink(os.path.abspath("rtl"), os.path.join(work, "gold"))
+    shutil.copytree("rtl", os.path.join(work, "mutant", "rtl"))
+    if not apply(row, os.path.join(work, "mutant")):
+        print(f"mutant {row['id']}: line changed, proof not run")
+        return False, 0.0
+    os.symlink(os.path.join("mutant", "rtl"), os.path.join(work, "gate"))
+
+    log_path = os.path.join(work, "eqy.log")
+    with open(log_path, "w") as log:
+        code, cpu = run_limited(f"eqy -f -d proof -j {jobs} {config}", work, log, os.environ, 1800)
+    with open(log_path) as log:
+        proved = code == 0 and "Successfully proved designs equivalent" in log.read()
+    print(f"mutant {row['id']}: {'proved equivalent' if proved else 'NOT proved'}, {cpu:.0f} CPU s "
+          f"(log in {log_path})", flush=True)
+    return proved, cpu
 
 
 def main():

@@ -123,13 +123,13 @@ mutants-draw:
 	scripts/mutants.py draw --block $(BLOCK) --units "$(UNITS)" --count $(COUNT)
 
 synth:
-	scripts/synth.sh $(BUILD)/synth
+	scripts/synth.sh $(BUILD)/synth "$(BLOCKS)"
 
 pnr:
-	scripts/pnr.sh $(BUILD)/pnr
+	scripts/pnr.sh $(BUILD)/pnr "$(BLOCKS)"
 
 gls:
-	scripts/gls.sh $(BUILD)/gls
+	scripts/gls.sh $(BUILD)/gls "$(BLOCKS)"
 
 clean:
 	rm -rf $(BUILD)

@@ -1,10 +1,10 @@
 set platform $env(FLOW_HOME)/platforms/asap7
 foreach lib [glob $platform/lib/NLDM/*SS*.lib*] { read_liberty $lib }
-foreach macro {fakeram7_2048x39 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46} {
+foreach macro $env(MACROS) {
   read_liberty $platform/lib/NLDM/$macro.lib
 }
 read_db $env(ODB)
-read_sdc [file dirname [info script]]/../syn/constraint.sdc
+read_sdc $env(SDC)
 
 # before placement the reset tree is unbuffered, so only data pins are timed
 set_false_path -to [get_pins -hierarchical */RESETN]
@@ -35,6 +35,19 @@ puts "== area"
 report_design_area
 puts "== cells"
 puts [llength [get_cells -hierarchical *]]
+# leaf cells by the top-level instance that holds them, with generate indexes merged
+set units [dict create]
+foreach inst [[ord::get_db_block] getInsts] {
+  set name [$inst getName]
+  set slash [string first / $name]
+  set unit [expr {$slash < 0 ? "top level" : [string range $name 0 [expr {$slash - 1}]]}]
+  regsub -all {g_\w+\\?\[\d+\\?\]\.} $unit {} unit
+  dict incr units $unit
+}
+puts "== cells by unit"
+foreach {unit count} [lsort -stride 2 -index 1 -integer -decreasing $units] {
+  puts "$count $unit"
+}
 puts "== worst setup slack"
 report_worst_slack -max
 puts "== worst hold slack"

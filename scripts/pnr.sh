@@ -2,6 +2,7 @@
 # lay out each reduced size or unit with the stock OpenROAD flow, then check and report it
 set -euo pipefail
 out=$(realpath -m "${1:-build/pnr}")
+blocks=${2:-cdu dig}
 cores=${NUM_CORES:-3}
 root=$(pwd)
 mkdir -p "$out"
@@ -25,13 +26,33 @@ runs=(
   "csr_banks:fc_csr_banks:"
   "hist_pending8:fc_hist_pending:Depth=8,Lines=8"
 )
-selected=${PNR_RUNS:-$(printf '%s\n' "${runs[@]}" | cut -d: -f1)}
+
+# digitizer runs, from the digitizer's own config
+dig_runs=(
+  "dig_interp:fc_dig_interp:Channels=64"
+  "dig_sort:fc_dig_sort:"
+  "dig_cascade:fc_dig_cascade:"
+  "dig_link:fc_dig_link:"
+  "dig_time:fc_dig_time:"
+  "dig_csr8:fc_dig_csr:Channels=8"
+)
+declare -A config=([cdu]=syn/config.mk [dig]=syn/dig/config.mk)
+declare -A design=([cdu]=fc_cdu [dig]=fc_dig)
+
+# BLOCK picks the lists, and PNR_RUNS picks runs of them by name
+listed=()
+for block in $blocks; do
+  [ -n "${config[$block]+set}" ] || { echo "pnr: unknown block $block"; exit 1; }
+  if [ "$block" = dig ]; then list=("${dig_runs[@]}"); else list=("${runs[@]}"); fi
+  listed+=("${list[@]/#/$block:}")
+done
+selected=${PNR_RUNS:-$(printf '%s\n' "${listed[@]}" | cut -d: -f2)}
 
 status=0
-for run in "${runs[@]}"; do
-  IFS=: read -r name top params <<<"$run"
+for run in "${listed[@]}"; do
+  IFS=: read -r block name top params <<<"$run"
   grep -qx "$name" <<<"$selected" || continue
-  flow=(make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" FC_TOP="$top" FC_PARAMS="$params"
+  flow=(make -C "$FLOW_HOME" DESIGN_CONFIG="$root/${config[$block]}" FC_TOP="$top" FC_PARAMS="$params"
     WORK_HOME="$out" FLOW_VARIANT="$name" NUM_CORES="$cores")
 
   echo "pnr $name: $top $params"
@@ -39,6 +60,6 @@ for run in "${runs[@]}"; do
   "${flow[@]}" run RUN_SCRIPT="$root/scripts/pnr_timing.tcl" RUN_LOG_NAME_STEM=pnr_timing \
     PNR_SDC_OUT="$out/${name}_expanded.sdc" >"$out/${name}_timing.log" 2>&1 ||
     { tail -20 "$out/${name}_timing.log"; status=1; continue; }
-  python3 scripts/pnr_report.py "$out" "$name" || status=1
+  python3 scripts/pnr_report.py "$out" "$name" "${design[$block]}" || status=1
 done
 exit $status

@@ -5,7 +5,8 @@ import re
 import sys
 
 work, variant = sys.argv[1], sys.argv[2]
-logs = f"{work}/logs/asap7/fc_cdu/{variant}"
+design = sys.argv[3] if len(sys.argv) > 3 else "fc_cdu"
+logs = f"{work}/logs/asap7/{design}/{variant}"
 failures = []
 
 

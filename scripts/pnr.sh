@@ -29,6 +29,8 @@ runs=(
 
 # digitizer runs, from the digitizer's own config
 dig_runs=(
+  "dig_channel:fc_dig_channel:"
+  "dig_collect8:fc_dig_collect:Channels=8"
   "dig_interp:fc_dig_interp:Channels=64"
   "dig_sort:fc_dig_sort:"
   "dig_cascade:fc_dig_cascade:"

@@ -34,11 +34,17 @@ package fc_dig_pkg;
   localparam int unsigned InspectW = 7;
   localparam int unsigned EnergyShiftW = 4;
   localparam int unsigned BaselineShiftW = 3;
+  localparam int unsigned RearmHoldW = 2;
+  localparam int unsigned ShapeRatioW = 9;
+  localparam int unsigned ShapeMarginW = 16;
 
   // pulse window rules, in samples from the trigger
   localparam int unsigned CfdLookback = 3;
   localparam int unsigned TailLookback = 4;
   localparam int unsigned PileupBlank = 2;
+  localparam int unsigned InspectExtra = 3;
+  localparam int unsigned PeakSamples = 5;
+  localparam int unsigned RearmRun = 4;
   localparam int unsigned RecordQueueDepth = 2;
 
   // interpolation and fine time
@@ -54,6 +60,7 @@ package fc_dig_pkg;
   localparam int unsigned HeartbeatIntervalW = 4;
   localparam int unsigned MaxHeartbeatInterval = 12;
 
+  typedef logic [CycleCountW-1:0] cycle_t;
   typedef logic [SampleW-1:0] sample_t;
   typedef logic signed [SignalW-1:0] signal_t;
   typedef logic signed [CfdW-1:0] cfd_t;
@@ -81,6 +88,9 @@ package fc_dig_pkg;
     logic [InspectW-1:0]       inspect;
     logic [EnergyShiftW-1:0]   energy_shift;
     logic [BaselineShiftW-1:0] baseline_shift;
+    logic [RearmHoldW-1:0]     rearm_hold;
+    logic [ShapeRatioW-1:0]    shape_ratio;
+    logic [ShapeMarginW-1:0]   shape_margin;
   } pulse_cfg_t;
 
   typedef struct packed {
@@ -98,7 +108,17 @@ package fc_dig_pkg;
     pulse_cfg_t                       pulse;
   } dig_cfg_t;
 
-  // channel record, the time is that of sample m-1 without the offset
+  // record in a channel queue, the time is that of sample m-1 without the offset
+  typedef struct packed {
+    time_t                   sample_time;
+    cfd_t                    cfd_before;
+    cfd_t                    cfd_after;
+    energy_sum_t             energy_sum;
+    logic [EnergyShiftW-1:0] energy_shift;
+    logic                    pileup;
+  } queue_entry_t;
+
+  // record with its channel number, which the collect tree fills in
   typedef struct packed {
     channel_t                channel;
     time_t                   sample_time;

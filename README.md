@@ -72,9 +72,12 @@ Each feature below is wired into `fc_cdu` and exercised by the top-level tests n
   settings, the FOV table sits in `fc_coinc_fov` and the span table in `fc_lor`, and the register
   block reaches both over a narrow table bus with a copy strobe. FOV and SPAN reads have no wait
   state.
-- Build options `HistEn` and `DelayedEn`, each tested at 0, and reduced-size parameters of the
-  histogrammer (`HistCacheLines`, `HistMaxFills`, `HistPendingDepth`, `HistInputDepth`) for layout
-  and gate-level runs.
+- Build options `HistEn` and `DelayedEn`, each tested at 0, and reduced-size parameters for layout
+  and gate-level runs: the histogrammer's (`HistCacheLines`, `HistMaxFills`, `HistPendingDepth`,
+  `HistInputDepth`, `HistQueueDepth`), the sorter's (`CoincGroupMax`, `CoincHistDepth`,
+  `CoincFovModules`) and the span table's (`LorSpanEntries`, in its own module `fc_lor_span`). The
+  `reduced` configuration of `make lint` and `make elab` sets them. Their defaults are the sizes
+  that the tests run at.
 
 ## Measured results
 
@@ -167,11 +170,19 @@ Each feature below is wired into `fc_dig` and exercised by the top-level tests i
 `dv/tests/cases/dig/`, against a transaction-level model that computes every single bit for bit
 from the samples driven.
 
-- Per-channel baseline (fixed or tracked), leading-edge trigger with hysteresis, CFD crossing with
-  the delay D of 1 to 8 and fraction F/16, gated energy with clamp, shift and 12-bit saturation.
-- Pile-up rules per the plan's table, with a separate 1- or 2-sample differentiator and a
-  valley-relative edge, a record of its own for a pulse on a tail, flag and reject modes, and every
-  edge that cannot become a record counted.
+- Per-channel baseline (fixed or tracked), a leading-edge trigger that re-arms after `REARM_HOLD`
+  + 1 samples below its hysteresis, a CFD crossing with the delay D of 1 to 8 and fraction F/16
+  that is taken only once c has reached the arming level `CFD_ARM`, and gated energy with clamp,
+  shift and 12-bit saturation.
+- Pile-up detection by a separate 1- or 2-sample differentiator with a valley-relative edge, a tail
+  edge after the gate for a second pulse too small for that edge, and a shape check of the gate sum
+  against the pulse's peak (`SHAPE`). A pulse on a tail gets a record of its own, a second pulse's
+  window opens after the first one's crossing, flag and reject modes are available, and every edge
+  that cannot become a record and every flagged pulse without a crossing is counted as a pile-up
+  loss. `REARM_HOLD`, `CFD_ARM` and `SHAPE` reset to the plain rules, and *Digitizer processing*
+  gives the recommended settings.
+- Every channel is the same module. The collect tree adds the channel number, and `fc_dig` keeps
+  the one copy of the module time that the channels count back from.
 - A 2-entry record queue and a watermark per channel, and a watermark through every stage to the
   sort, so a record waiting behind a stall is never overtaken. A full sort buffer that cannot
   release drops its latest single and counts it, which the Murphi model of the ordering showed is

@@ -45,10 +45,17 @@ export ADDER_MAP_FILE :=
 # the macros of these units leave the macro placer no valid tiling at 40 percent
 FC_UTIL_fc_calib = 25
 FC_UTIL_fc_coinc_hold = 25
-export CORE_UTILIZATION = $(or $(FC_UTIL_$(FC_TOP)),40)
 export PLACE_DENSITY = 0.50
 
-# a core sized by utilization around the two synchronizer flops has rows shorter than one
-# flip-flop, so that top gets a long, thin core of two rows instead
-FC_ASPECT_fc_rst_sync = 0.1
-export CORE_ASPECT_RATIO = $(or $(FC_ASPECT_$(FC_TOP)),1)
+# A core sized by utilization around the two synchronizer flops is narrower than one flip-flop,
+# and a thin core leaves no room for the power straps, so this top gets a fixed die that holds
+# two strap pitches each way.
+FC_DIE_fc_rst_sync = 0 0 16.2 16.2
+FC_CORE_fc_rst_sync = 1.08 1.08 15.12 15.12
+ifneq ($(FC_DIE_$(FC_TOP)),)
+export DIE_AREA = $(FC_DIE_$(FC_TOP))
+export CORE_AREA = $(FC_CORE_$(FC_TOP))
+else
+export CORE_UTILIZATION = $(or $(FC_UTIL_$(FC_TOP)),40)
+export CORE_ASPECT_RATIO = 1
+endif

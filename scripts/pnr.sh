@@ -17,6 +17,7 @@ runs=(
   "coinc_delayed:fc_coinc_delayed:"
   "coinc_hold:fc_coinc_hold:"
   "coinc_former:fc_coinc_former:"
+  "coinc4:fc_coinc:GroupMax=4,HistDepth=128,FovModules=4"
   "hist8:fc_hist:Lines=8,MaxFills=4,PendingDepth=8,InputDepth=8"
   "calib2:fc_calib:NumLinks=2"
   "csr_switch:fc_csr_switch:"

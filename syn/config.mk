@@ -29,6 +29,8 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # the 20 register files of the hold queue find no tiling at 25 percent with 5 um halos
 FC_HALO_fc_coinc_hold = 2 2
+# the sorter contains the hold queue and its register files, so it gets the same halos
+FC_HALO_fc_coinc = 2 2
 export MACRO_PLACE_HALO = $(or $(FC_HALO_$(FC_TOP)),5 5)
 
 # Overflow left by global routing around the register file macros is handed to the detailed
@@ -45,6 +47,8 @@ export ADDER_MAP_FILE :=
 # the macros of these units leave the macro placer no valid tiling at 40 percent
 FC_UTIL_fc_calib = 25
 FC_UTIL_fc_coinc_hold = 25
+# and the same core, for the same reason
+FC_UTIL_fc_coinc = 25
 export PLACE_DENSITY = 0.50
 
 # A core sized by utilization around the two synchronizer flops is narrower than one flip-flop,

@@ -18,6 +18,8 @@ runs=(
   "coinc_hold:fc_coinc_hold:"
   "coinc_former:fc_coinc_former:"
   "coinc4:fc_coinc:GroupMax=4,HistDepth=128,FovModules=4"
+  "lor8:fc_lor:SpanTableEntries=8"
+  "lor_span:fc_lor_span:"
   "hist4:fc_hist:Lines=4,MaxFills=2,PendingDepth=4,InputDepth=4,QueueDepth=2"
   "calib2:fc_calib:NumLinks=2"
   "csr_switch:fc_csr_switch:"

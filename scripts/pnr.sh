@@ -28,6 +28,7 @@ runs=(
   "csr_banks:fc_csr_banks:"
   "csr2:fc_csr:NumLinks=2"
   "hist_addr:fc_hist_addr:"
+  "hist_mem4:fc_hist_mem:Lines=4,PendingDepth=4,QueueDepth=2"
   "hist_pending8:fc_hist_pending:Depth=8,Lines=8"
 )
 selected=${PNR_RUNS:-$(printf '%s\n' "${runs[@]}" | cut -d: -f1)}

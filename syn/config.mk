@@ -29,6 +29,8 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # the 20 register files of the hold queue find no tiling at 25 percent with 5 um halos
 FC_HALO_fc_coinc_hold = 2 2
+# the sorter contains the hold queue and its register files, so it gets the same halos
+FC_HALO_fc_coinc = 2 2
 export MACRO_PLACE_HALO = $(or $(FC_HALO_$(FC_TOP)),5 5)
 
 # Overflow left by global routing around the register file macros is handed to the detailed
@@ -45,10 +47,19 @@ export ADDER_MAP_FILE :=
 # the macros of these units leave the macro placer no valid tiling at 40 percent
 FC_UTIL_fc_calib = 25
 FC_UTIL_fc_coinc_hold = 25
-export CORE_UTILIZATION = $(or $(FC_UTIL_$(FC_TOP)),40)
+# and the same core, for the same reason
+FC_UTIL_fc_coinc = 25
 export PLACE_DENSITY = 0.50
 
-# a core sized by utilization around the two synchronizer flops has rows shorter than one
-# flip-flop, so that top gets a long, thin core of two rows instead
-FC_ASPECT_fc_rst_sync = 0.1
-export CORE_ASPECT_RATIO = $(or $(FC_ASPECT_$(FC_TOP)),1)
+# A core sized by utilization around the two synchronizer flops is narrower than one flip-flop,
+# and a thin core leaves no room for the power straps, so this top gets a fixed die that holds
+# two strap pitches each way.
+FC_DIE_fc_rst_sync = 0 0 16.2 16.2
+FC_CORE_fc_rst_sync = 1.08 1.08 15.12 15.12
+ifneq ($(FC_DIE_$(FC_TOP)),)
+export DIE_AREA = $(FC_DIE_$(FC_TOP))
+export CORE_AREA = $(FC_CORE_$(FC_TOP))
+else
+export CORE_UTILIZATION = $(or $(FC_UTIL_$(FC_TOP)),40)
+export CORE_ASPECT_RATIO = 1
+endif

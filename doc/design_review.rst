@@ -425,11 +425,12 @@ known-issues list says so.
 Detector-module digitizer
 -------------------------
 
-The plan of the digitizer was reviewed in the same way before its design began. Rows from DG9 on come
-from the review of the changed plan, which is the specification in :doc:`dig_interface`,
-:doc:`dig_processing` and :doc:`dig_order`, and rows from DG23 on from the review of its pile-up
-rule, its single channel module and the FIFO term of the cascade's late floor. Tests are named as in ``dv/tests/cases/dig/`` or by their
-unit testbench.
+The plan of the digitizer was reviewed in the same way before its design began. Rows from DG9 on
+come from the review of the changed plan, which is the specification in :doc:`dig_interface`,
+:doc:`dig_processing` and :doc:`dig_order`. Rows DG20 to DG22 come from the measurements that chose
+the reworked pile-up rule, and rows from DG23 on from the review of that rule, of the single
+channel module and of the FIFO term of the cascade's late floor. Tests are named as in
+``dv/tests/cases/dig/`` or by their unit testbench.
 
 .. list-table::
    :header-rows: 1

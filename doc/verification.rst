@@ -222,9 +222,11 @@ own. The system test (``dv/dig/system``) chains two 8-channel digitizers into on
 250 MHz to the 425 MHz clock, and checks that the CDU accepts every single sent and that its
 counters agree. The ordering protocol is model-checked in Murphi (*Digitizer ordering*).
 
-Run for this release: ``make lint``, ``make elab``, ``make test`` and ``make mutants`` for the
-digitizer, and its Murphi model in ``make model``. Not run yet: coverage of the digitizer RTL,
-formal proofs, synthesis of the whole block, layout and gate-level simulation.
+Run on this tree: ``make lint``, ``make elab``, ``make test``, ``make coverage``, ``make formal``
+and ``make mutants`` for the digitizer. The synthesis at 64 channels, the layout of the channel and
+the gate-level runs at 8 channels were made on the RTL before the crossing's arming level, the tail
+edge, the rule-4 window and the cascade's late floor across a rise of ``ENABLE`` were added. The
+Murphi model of the ordering was not run again, because the protocol it models has not changed.
 
 Continuous integration
 ----------------------
@@ -240,8 +242,9 @@ path, and runs ``make ci``. Its stages run side by side in four lanes, the longe
    * - mutants
      - ``make mutants``
    * - tests
-     - ``make test``, with the default configuration of each block built for coverage, then the
-       coverage report of ``fc_cdu`` from the data those runs wrote
+     - ``make test``, with one configuration of each block built for coverage (the default one of
+       ``fc_cdu`` and ``ch8`` of ``fc_dig``), then the coverage report of both blocks from the data
+       those runs wrote
    * - formal
      - ``make formal``
    * - lint
@@ -268,9 +271,9 @@ reason.
 Release
 -------
 
-Release 1.1 of ``fc_cdu`` is verified by the runs below. ``make ci`` runs the first six, for both
-blocks, from a clean clone. The others ran outside CI on this tree, except four unit layouts made
-on the release 1.0 RTL of units that have not changed since.
+Release 1.1 of ``fc_cdu`` and the digitizer on this tree are checked by the runs below. ``make ci``
+runs the first six, for both blocks, from a clean clone. The others ran outside CI, on the RTL that
+the README's results and layout tables name for each.
 
 .. list-table::
    :header-rows: 1
@@ -280,7 +283,8 @@ on the release 1.0 RTL of units that have not changed since.
      - result
    * - Verilator ``-Wall`` and slang on every build configuration
      - ``make lint``
-     - clean on the four configurations of ``fc_cdu`` and the two of ``fc_dig``
+     - clean on the five configurations of ``fc_cdu`` (``reduced`` sets every size parameter) and
+       the two of ``fc_dig``
    * - Yosys elaboration of the same configurations
      - ``make elab``
      - no latch, loop, undriven or multiply driven net in any configuration
@@ -289,14 +293,15 @@ on the release 1.0 RTL of units that have not changed since.
      - every run passes except the known failures of the README, section Known issues
    * - SymbiYosys proofs
      - ``make formal``
-     - 23 of 23 pass: 16 complete proofs, 1 bounded at 24 cycles, 6 cover runs
+     - ``fc_cdu`` 23 of 23 pass: 16 complete proofs, 1 bounded at 24 cycles, 6 cover runs.
+       ``fc_dig`` 16 of 16 pass: 10 complete proofs, 6 cover runs
    * - line, branch and cover-point coverage of ``fc_cdu``
-     - ``make coverage``
+     - ``make coverage BLOCK=cdu``
      - 96.6 % of lines (1,326 of 1,372), 98.0 % of branches (690 of 704), 109 of 109 cover points
        hit with the unit testbenches' points merged, none waived
    * - one-line mutants
      - ``make mutants``
-     - ``fc_cdu``: 29 killed and 3 proved equivalent of 32. ``fc_dig``: 27 killed and 3 proved
+     - ``fc_cdu``: 29 killed and 3 proved equivalent of 32. ``fc_dig``: 28 killed and 2 proved
        equivalent of 30. None waived.
    * - Murphi models
      - ``make model``
@@ -311,9 +316,22 @@ on the release 1.0 RTL of units that have not changed since.
      - the smoke test passes on the whole 4-link netlist with the histogrammer at 8 lines and both
        build options on, and that netlist leaves reset from X with every control output known
        (Icarus)
+   * - line, branch and cover-point coverage of ``fc_dig``
+     - ``make coverage BLOCK=dig``
+     - 93.0 % of lines (545 of 586), 99.7 % of branches (289 of 290), 60 of 61 cover points hit,
+       1 waived
+   * - synthesis of ``fc_dig`` at 64 channels
+     - ``make synth BLOCK=dig``
+     - 645,239 cells, worst setup slack +33.8 ps and hold +67.2 ps at the slow corner, on the RTL
+       before the arming level, the tail edge and the cascade fix
+   * - gate-level simulation of ``fc_dig`` at 8 channels, same RTL
+     - ``make gls BLOCK=dig``
+     - the smoke test passes on the netlist, which leaves reset from X with every control output
+       known (Icarus)
    * - layout at the WC and BC corners
      - ``make pnr``
-     - 13 runs clean, covering 18 of the 33 modules of ``fc_cdu`` (README, section Measured results)
+     - ``fc_cdu``: 14 runs clean, covering 19 of its 34 modules. ``fc_dig``: the channel alone
+       (README, section Measured results)
 
 The following were not run or did not pass.
 
@@ -322,18 +340,18 @@ The following were not run or did not pass.
 
    * - check
      - reason
-   * - layout of ``fc_cdu`` whole, ``fc_coinc``, ``fc_lor``, ``fc_hist``, ``fc_calib`` and ``fc_csr``
-       and the units inside them that have no run of their own
-     - The sorter and ``fc_lor`` have no size parameter and are past 40,000 cells, the histogrammer
-       is 53,803 cells at its smallest sizes, and ``fc_calib`` and ``fc_csr`` were not finished for
-       time on a machine shared with the other work.
-   * - layout of ``fc_rst_sync``
-     - Two attempts failed: a 40 percent core is too narrow for a flip-flop row, and a thin core
-       leaves no room for the power grid.
+   * - layout of ``fc_cdu`` whole, ``fc_coinc``, ``fc_lor``, ``fc_lor_span``, ``fc_hist``,
+       ``fc_calib`` and ``fc_csr`` and the units inside them that have no run of their own
+     - ``calib2`` ran out of memory in detailed routing, ``csr2`` and ``hist_addr`` did not finish,
+       and ``coinc4``, ``lor8``, ``lor_span``, ``hist4`` and ``hist_mem4`` were not run, on a
+       machine shared with the other work (README, section Known issues).
+   * - layout of ``fc_dig`` whole and of its units other than the channel
+     - ``fc_dig`` has 167,735 cells at 8 channels, and the unit runs were not made for time.
+   * - synthesis, channel layout and gate-level runs of ``fc_dig`` on this tree's channel and
+       cascade
+     - Not run again after the last rule changes.
    * - ``make ci`` pinned to two cores
      - Not run on this tree.
-   * - coverage, formal proofs, synthesis, layout and gate-level runs of ``fc_dig``
-     - Not built yet.
 
 Mutant analysis
 ---------------

@@ -423,8 +423,11 @@ std::string rate_test(const TestArgs& args, bool hot) {
   std::multiset<SingleKey> upstream;
   double upstream_time = static_cast<double>(bench.time_of(bench.h.cycle)) + static_cast<double>(bench.h.cascade.offset);
   double upstream_end = upstream_time + 64.0 * kRunNs;
+  // an upstream digitizer sends equal times in index order, so draws within one LSB move up by one
+  int64_t last_upstream = 0;
   while ((upstream_time += gap(rng)) < upstream_end) {
-    CascadeSingle single{static_cast<int64_t>(upstream_time), 64 + static_cast<unsigned>(rng() % 960),
+    last_upstream = std::max(static_cast<int64_t>(upstream_time), last_upstream + 1);
+    CascadeSingle single{last_upstream, 64 + static_cast<unsigned>(rng() % 960),
                          static_cast<unsigned>(rng() % 4096), rng() % 32 == 0};
     bench.h.cascade.add(single);
     upstream.insert(SingleKey{static_cast<uint64_t>(single.time) & beat::kTimeMask, single.local, single.energy,
@@ -918,8 +921,10 @@ std::string heartbeat_test(const TestArgs& args) {
     std::exponential_distribution<double> gap(4.0e6 / 1e9 / 64.0);
     double upstream_time = static_cast<double>(bench.time_of(bench.h.cycle)) + static_cast<double>(bench.h.cascade.offset);
     double upstream_end = upstream_time + 64.0 * kRunNs;
+    int64_t last_upstream = 0;
     while ((upstream_time += gap(rng)) < upstream_end) {
-      bench.h.cascade.add(CascadeSingle{static_cast<int64_t>(upstream_time), 64 + static_cast<unsigned>(rng() % 960),
+      last_upstream = std::max(static_cast<int64_t>(upstream_time), last_upstream + 1);
+      bench.h.cascade.add(CascadeSingle{last_upstream, 64 + static_cast<unsigned>(rng() % 960),
                                         static_cast<unsigned>(rng() % 4096), false});
     }
     bench.run_until(source.stop_ns + 2000);

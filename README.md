@@ -30,13 +30,13 @@ make formal     # SymbiYosys proofs
 make coverage   # line, branch and cover-point coverage of rtl/ over the regression lists
 make mutants    # one-line RTL mutants against their tests
 make model      # Murphi models of the histogram cache and the digitizer's ordering (outside CI)
-make synth      # OpenROAD flow synthesis of the full block and slow-corner timing (outside CI)
+make pileup-sweep # the digitizer's pile-up and timing measurement on the model alone (outside CI)
+make synth      # OpenROAD flow synthesis of each full block and slow-corner timing (outside CI)
 make pnr        # OpenROAD flow layout of the units and groups that fit, at two corners (outside CI)
 make gls        # gate-level runs (outside CI)
 ```
 
-`BLOCK=cdu` or `BLOCK=dig` restricts lint, elab, test, coverage and mutants to one block (both by
-default), and `make mutants-draw BLOCK=<block> UNITS="<units>" COUNT=<n>` appends mutant rows.
+`BLOCK=cdu` or `BLOCK=dig` restricts every target to one block (both by default), and `make mutants-draw BLOCK=<block> UNITS="<units>" COUNT=<n>` appends mutant rows.
 `JOBS` bounds the parallel jobs of every target (default: all cores). `.ci/run` installs ccache,
 which the test, coverage and mutant builds share. The specification is in `doc/`: `interface.rst`
 (ports, registers, formats), `processing.rst` (arithmetic), `design_review.rst`, `verification.rst`,
@@ -96,8 +96,8 @@ four unit layouts made on the release 1.0 RTL of those units, as the layout tabl
 | histogram count latency, random scans | max 2094 ns at 1 M/s and 40 M/s | 2.5 us | `make test` (`hist_latency`, seeds 1 and 2) |
 | histogram count latency, worst case built from the design | 2581 ns to the write beat (missed), 2808 ns derived bound | 2.5 us | `make test` (`hist_worst_latency`), `doc/hist.rst` |
 | synthesis, full size, slow corner before placement | 551,354 cells, 310,896 um2, worst setup slack +446 ps and worst hold slack +47.8 ps at 2353 ps | no negative slack | `make synth` |
-| layout of every module, WC and BC corners | 13 clean runs (below) cover 18 of the 33 modules of `fc_cdu` (missed) | every module in a clean layout | `make pnr` |
-| layout of the whole block | not laid out (missed): 273,764 cells at 2 links with the histogrammer at 8 lines, against about 40,000 that fit in memory | laid out whole at a reduced size | `make synth` at 2 links |
+| layout of every module, WC and BC corners | 14 clean runs (below) cover 19 of the 34 modules of `fc_cdu` (missed) | every module in a clean layout | `make pnr` |
+| layout of the whole block | not laid out (missed): 196,747 cells at 2 links with the histogrammer and the sorter at their smallest sizes, against about 40,000 that fit in memory | laid out whole at a reduced size | OpenROAD flow synthesis at that size |
 | gate-level top-level test on the whole netlist, 4 links, histogrammer at 8 lines, both build options on | `smoke` passes on the 291,868-cell netlist, flattened in Yosys to 704,357 primitives and built by Verilator with the C++ at -O0 | one top-level test passes | `make gls` (Verilator) |
 | gate-level reset from unknown state, the same netlist | every control output known | | `make gls` (Icarus) |
 | gate-level top-level test, the laid-out units as netlists in the RTL top | `smoke` passes at 4 links | one top-level test passes | `make gls` (Verilator) |
@@ -137,13 +137,23 @@ clock at one of the unit's own flops. Slack is in ps.
 | `csr_banks` | `fc_csr_banks` | 4,410 | 40 % | +269.2 / +87.0 | +615.9 / +40.1 | `fc_csr_banks` |
 | `hist_pending8` | `fc_hist_pending` at 8 entries and 8 lines | 3,645 | 40 % | +538.8 / +103.6 | +758.3 / +49.3 | `fc_hist_pending` |
 | `csr_switch`, `csr_irq`, `csr_table` | those units | 887, 598, 872 | 40 % | every slack positive | every slack positive | `fc_csr_switch`, `fc_csr_irq`, `fc_csr_table` |
+| `rst_sync` | `fc_rst_sync`, fixed die of 16.2 by 16.2 um | 12 | 2 % (fixed die) | +1507.4 / +74.5 | +1584.2 / +34.3 | `fc_rst_sync` |
 
-The `ingress`, `coinc_prompt`, `coinc_delayed` and `axi_mux` runs were made on the release 1.0 RTL,
-whose files for those units and the package types they use are unchanged. The others ran on this
-tree. `hist8` (the histogrammer at 8 lines, 53,803 cells) was stopped at placement because it is
-past the size that fits, `calib2` (calibration at 2 links, 27,875 cells) was stopped at macro
-placement for time, and `fc_rst_sync` alone failed twice (a core too narrow for a flip-flop, then
-a power grid that does not fit a thin core).
+The `ingress` and `axi_mux` runs were made on the release 1.0 RTL and the other runs before
+`rst_sync` on the release 1.1 RTL. The files of `ingress`, `axi_mux`, the merge, list mode, the
+register units and `fc_hist_pending` are unchanged since. Those of `coinc_prompt`,
+`coinc_delayed`, `coinc_former` and `coinc_hold` now take the group type and sizes as parameters,
+whose defaults give the same logic, and they were not laid out again. `rst_sync` has a fixed die,
+because a core sized by utilization around its two flip-flops is too narrow for a flip-flop row
+or for the power grid, so its core utilization is 2 percent.
+
+`make pnr` also lists runs for the modules that no clean run covers yet: `coinc4` (`fc_coinc` at
+`GroupMax=4,HistDepth=128,FovModules=4`, 29,819 cells in synthesis), `lor8` (`fc_lor` with an
+8-entry span table, 26,659), `lor_span` (`fc_lor_span` at 127 entries, 37,295), `hist4`
+(`fc_hist` at 4 lines, 2 fills, 4 pending writes and queues of 4 and 2, 32,404), `hist_mem4`,
+`hist_addr` (9,193), `calib2` (27,875) and `csr2` (17,687). The known issues say how far each
+got. The logic of `fc_cdu` itself is 28 cells (buffers and tie cells) in a synthesis at 2 links
+and those reduced sizes with every hierarchy kept, and no run covers it.
 
 ## Digitizer
 
@@ -202,14 +212,26 @@ from the samples driven.
 |---|---|---|---|
 | singles bit for bit against the model, in value and order | equal in every run of the lists at 8, 16 and 64 channels, with back-pressure, stalls, resets in mid-traffic and random settings | every single | `make test` |
 | no loss, 8 channels at 2 M pulses/s, cascade input at 16 M singles/s, link ready 90 % | 0 lost of 1,635 and 1,656 pulses and 1,590 and 1,533 upstream singles | no loss | `make test` (`targets_rate_hot`, seeds 1 and 2) |
-| no loss, 16 M singles/s over 64 channels with the same cascade input and link | 0 lost (1,581 local and 1,590 upstream singles) | no loss | `make test` (`targets_rate_spread`) |
+| no loss, 16 M singles/s over 64 channels with the same cascade input and link | 0 lost (1,583 local and 1,590 upstream singles) | no loss | `make test` (`targets_rate_spread`) |
 | time error after the correction-table procedure, noise-free pulses 100 to 700 keV | 7.1 ps RMS, mean per tenth of the range within 1.7 ps (seed 1) and 0.8 ps (seed 2) | 20 ps RMS, mean within 8 ps | `make test` (`targets_timing`, seeds 1 and 2) |
-| pile-up flagging, pairs at the rise time plus 8 ns (16 ns) | 86.6, 86.7, 85.0, 87.2, 87.5, 79.5, 62.8 and 45.1 % for D of 1 to 8 (missed) | 99 % | `make test` (`targets_pileup_d1` to `d8`) |
-| latency from the crossing sample to the link, INSPECT 64 | at most 92 cycles against the bound m + I + 33 = 97 cycles of the interface page | the bound | `make test` (`targets_latency`) |
+| pile-up flagging at the recommended settings, second pulse at 4 and 8 times the threshold, 16 to 48 ns and `INSPECT` apart | 99.0 to 100 % at every D of 1 to 8 (1,000 pairs a point) | 99 % | `make test` (`targets_pileup_d1` to `d8`) |
+| the same, second pulse at twice the threshold | 76.1 to 85.1 % at 16 to 48 ns (missed), 99.9 to 100 % at `INSPECT` | 99 % | `make test` (`targets_pileup_d1` to `d8`) |
+| the same, 30 to 41 samples apart (a second pulse after the gate on a disarming tail) | 94.7 to 100 % at twice the threshold, 100 % at 4 and 8 times (model) | 99 % | `make pileup-sweep` |
+| isolated pulses of the source spectrum flagged at the recommended settings | 0.80 to 1.45 % in runs of 2,000 pulses, 1.12 % of 8,000 in the model, against 1.25 % for the previous rule | no more than before | `make test` (`targets_pileup_*`), `make pileup-sweep` |
+| isolated pulses re-triggered on their own tail, `REARM_HOLD` of 3 | 0 of 2,000 flagged, 2,000 triggers (1.04 % flagged with a hold of 0 in the model) | | `make test` (`pileup_tail_retrigger`) |
+| time of noisy pulses against their true time, `CFD_ARM` 256, D of 1 to 8 | 0.15 to 0.80 % of singles more than 1 ns off, none a sample early, worst 2.1 ns (62.5 to 77.2 % more than 1 ns off with `CFD_ARM` 0 in the model) | | `make test` (`targets_timing_noisy`, seeds 1 to 8) |
+| latency from the crossing sample to the link, INSPECT 64 | at most 95 cycles against the bound m + I + 36 = 100 cycles of the interface page | the bound | `make test` (`targets_latency`) |
 | heartbeat spacing, link ready in 90 % of cycles | at most 52 ns while the link was ready in 90 % of the gap | 64 ns | `make test` (`targets_heartbeat`, `heartbeat_spacing`) |
-| chain of two digitizers into one `fc_cdu` link (2 links, no histogrammer or delayed window), 250 to 425 MHz link model | 2,775, 2,876 and 2,909 singles sent (seeds 1 to 3), every one accepted, no late, out-of-order, reference or format drop | every single accepted | `make test` (`dig:system`) |
+| chain of two digitizers into one `fc_cdu` link (2 links, no histogrammer or delayed window), 250 to 425 MHz link model | 2,789, 2,901 and 2,929 singles sent (seeds 1 to 3), every one accepted, no late, out-of-order, reference or format drop | every single accepted | `make test` (`dig:system`) |
 | ordering model: 2 channels, sort of 2, cascade, heartbeats | 1,958,542 states, no error, 175 s | no error | `make model` |
-| mutants of `fc_dig` | 27 killed, 3 proved equivalent by eqy, none waived, of 30 | at most 2 waived | `make mutants BLOCK=dig` |
+| line and branch coverage of the `fc_dig` RTL, over the `ch8` runs and the unit testbenches | 93.0 % of lines (545 of 586), 99.7 % of branches (289 of 290), 60 of 61 cover points hit, 1 waived, no exclusion | 90 % | `make coverage BLOCK=dig` |
+| formal proofs of the digitizer | 16 runs pass: 10 complete proofs (sort, link, cascade merge across a rise of `ENABLE`, collect tree, divider, record queue) and 6 cover runs, none bounded | | `make formal` |
+| mutants of `fc_dig` | 28 killed, 2 proved equivalent by eqy, none waived, of 30 | at most 2 waived | `make mutants BLOCK=dig` |
+| one channel in synthesis, slow corner | 5,854 cells with the channel number as a parameter, 6,051 as one module for every channel, 6,853 with the shape check (before the arming level and the tail edge) | | OpenROAD flow synthesis of `fc_dig_channel` |
+| 64-channel testbench build, no compiler cache | 914 CPU s with a channel module per channel, 363 CPU s with one channel module | | `dv/dig/tb/build.sh` with `PARAMS=-GChannels=64`, 3 jobs |
+| full-size synthesis, 64 channels, slow corner before placement, on the RTL before the arming level, the tail edge and the cascade fix | 645,239 cells, 84,934 um2, worst setup slack +33.8 ps and hold +67.2 ps at 4 ns; channels 459,506, registers 64,326, collect 49,331, interpolation 29,894, sort 24,690, cascade 11,050, link 5,886, time 281 | no negative slack | `make synth BLOCK=dig` |
+| layout of the channel, WC and BC, same RTL | `dig_channel`: 7,472 cells, 40 % core, every net routed, no DRC violation, WC +396.1 / +57.2 ps, BC +1714.5 / +24.9 ps | every module in a clean layout (the other units are missed, see Known issues) | `make pnr BLOCK=dig PNR_RUNS=dig_channel` |
+| gate-level runs at 8 channels, same RTL | `smoke` passes on the 167,735-cell netlist flattened to 462,721 primitives, and the netlist leaves reset from X with every control output known (Icarus) | one top-level test passes | `make gls BLOCK=dig`, its Verilator step run again alone after the first run was stopped for memory |
 
 ## Known issues
 
@@ -226,51 +248,63 @@ digitizer. Those runs do not fail `make test`, and every other run of the same t
 - `unit_hist_latency`: the histogram unit testbench's check of the same worst case against 2.5 us
   (2624 to 2629 ns).
 - `dig:targets_pileup_d1_1_ch8`, `dig:targets_pileup_d2_1_ch8`, `dig:targets_pileup_d3_1_ch8`, `dig:targets_pileup_d4_1_ch8`, `dig:targets_pileup_d5_1_ch8`, `dig:targets_pileup_d6_1_ch8`, `dig:targets_pileup_d7_1_ch8`, `dig:targets_pileup_d8_1_ch8`:
-  the digitizer's pile-up flagging target is missed after two attempts. With pairs 16 ns apart
-  (the reference rise of 8 ns plus 8 ns) and the smaller pulse at 3.7 times the threshold, the
-  plan's rule (p rising through `PILEUP`) flagged about 54 % of pairs, and the valley-relative edge
-  that replaced it flags 79.5 to 87.5 % for D of 1 to 6, 62.8 % at D 7 and 45.1 % at D 8, against
-  99 %. The RTL equals the model in every run, so the miss is the rule's. A lower `PILEUP` flags
-  more pairs but also isolated pulses, through the photoelectron noise of their own decay. From D
-  of 6 on, some pairs leave no single at all, because the CFD window of the first pulse holds no
-  crossing once the second pulse lands in it (78, 330 and 571 of 1,200 pairs at D 6, 7 and 8).
-- About 1 % of isolated pulses of the source spectrum are flagged at every `PILEUP` (0.8 to 1.6 %
-  in `targets_pileup_*`), most of them with one trigger more than pulses, from a re-trigger on the
-  tail. It was not traced further.
+  the digitizer's pile-up flagging target is missed for a second pulse at twice the threshold.
+  With the recommended settings (E 2, `PILEUP` 256, `SHAPE` 206 and 1000, `REARM_HOLD` 3) such
+  pairs 16 to 48 ns apart are flagged in 76.1 to 85.1 % of cases, against 99 %. At 4 and 8 times
+  the threshold every separation reaches 99.0 % or more at every D. The RTL equals the model in
+  every run, so the miss is the rule's. Two rules were tried in this form, the edge alone with E
+  of 1 and 2 and the edge with the shape check, and the best is the one shipped. A pulse of twice
+  the threshold adds about 6 % to the gate sum of a 511 keV pulse, while the photoelectron noise
+  spreads the ratio of that sum to the peak from 11.9 to 13.5 (review row DG20), so a threshold
+  that flags 99 % of such pairs would also flag many isolated pulses.
+- At D of 1 and `CFD_ARM` of 256, a pulse below about twice the threshold does not take c down to
+  the arming level and is counted as a trigger without a crossing. A lower level lets the baseline
+  noise arm the search (2 of 512,000 pulses at 128 in the model).
+- The digitizer's recommended pile-up and timing settings are not its reset values. `REARM_HOLD`,
+  `CFD_ARM` and `SHAPE` reset to the plain rules, under which about 1 % of isolated pulses re-trigger
+  on their tail and 62 to 77 % of noisy pulses are timed more than 1 ns early.
 - With the exact history-loss limit of 448 singles, delayed windows at D = 1 us are lost above
   about 380 M singles/s into the sorter (3e-4 of windows at 380 M/s, 12.6 percent at 425 M/s).
   At the rated load, about 204 M/s reach the sorter and none is lost. A 1,024-entry ring would
   remove it.
 - Rewriting the active table bank during a scan faster than one entry per 10 cycles delays the
   singles and back-pressures the links. Nothing is lost.
-- Not every module of `fc_cdu` sits in a clean layout (missed). The machine ran at a load of 13 to
-  35 for most of the work, so a 9,000-cell run took about 75 minutes, and `fc_cdu`, `fc_coinc`, `fc_coinc_fov`, `fc_coinc_history`,
-  `fc_lor`, `fc_hist`, `fc_hist_addr`, `fc_hist_exec`, `fc_hist_lines`, `fc_hist_mem`, `fc_calib`,
-  `fc_reorder`, `fc_ram_1rw`, `fc_csr`, `fc_csr_counters` and `fc_rst_sync` are in no clean layout. `fc_coinc` has no size parameter (the sorter's sizes are package constants) and is about
-  75,000 cells, `fc_csr` (about 19,000 cells at 2 links) was not run for time, the histogrammer
-  is 53,803 cells at its smallest sizes, because the register array of `fc_hist_exec` and the
-  address and line units do not shrink with its parameters, and `fc_lor` with its queues is 61,650
-  cells. `fc_rst_sync` alone (9 cells) failed detailed placement twice in a core too narrow for a
-  flip-flop.
-- The block is not laid out whole. At 2 links with the histogrammer at 8 lines it still has 273,764
-  cells, because the histogrammer, the sorter and the registers do not scale with the link count,
-  and the machines that run the flow hold about 40,000 cells.
+- Not every module of `fc_cdu` sits in a clean layout (missed). 14 clean runs cover 19 of its 34
+  modules. `fc_calib`, `fc_reorder`, `fc_ram_1rw`, `fc_csr`, `fc_csr_counters`, `fc_coinc`,
+  `fc_coinc_fov`, `fc_coinc_history`, `fc_lor`, `fc_lor_span`, `fc_hist`, `fc_hist_addr`,
+  `fc_hist_exec`, `fc_hist_lines`, `fc_hist_mem` and the 28 cells of `fc_cdu` itself are in none.
+  The first attempt at `calib2` (27,875 cells) was stopped by the out-of-memory killer in detailed
+  routing at 15.4 GB, after a global route with no overflow, and was not tried again. `csr2` and
+  `hist_addr` had not finished detailed routing. `coinc4`, `lor8`, `lor_span`, `hist4` and
+  `hist_mem4` are listed in `make pnr` but were not run, because each past 20,000 cells must run
+  alone and the machine ran at a load of 15 to 54 with the other work. Detailed routing is where
+  memory peaks (about 7 GB for `csr2`, over 15 GB for `calib2`).
+- The block is not laid out whole. At 2 links with the histogrammer and the sorter at their
+  smallest sizes it still has 196,747 cells, and the machines that run the flow hold about 40,000
+  cells.
 - The gate-level run of the whole netlist is at 4 links, not 2: `smoke` drives links 0 to 3, and a
   2-link build refuses their calibration-table writes, on RTL and netlist alike.
 - The Murphi model of the digitizer's ordering leaves out the enable, the time load, bridging
   heartbeats and the 2^14 LSB step limit, because its time cannot go backward. Those rules are
   checked by the ordering unit testbench and the top-level tests only.
-- The digitizer has no coverage target, formal proofs, synthesis, layout or gate-level run yet. A
-  single channel synthesized alone at the slow corner has 6,144 cells and +1.41 ns setup slack at
-  4 ns before placement, which puts 64 channels near 393,000 cells.
-- `make ci` took 9,908 CPU seconds for both blocks on a quiet 8-core machine, against 9,000, so
-  the share of `fc_cdu` is also past its 7,000. Mutant builds now compile at -O1 with split output
-  and no case tables, and top-level rows build at the lowest link count at which their test runs,
-  but the mutant stage still took 4,798 CPU seconds for 62 rows. A run of the digitizer's tests
-  alone took about 1,040 CPU seconds and of its mutants about 700, on a loaded machine. The
-  CDU's `scan_random` rows need all 32 links. A 2-core run was not made on this tree, so its time
-  is not known.
-- `make ci` reports the coverage of `fc_cdu` only. The digitizer's unit testbenches write no
-  coverage data yet, and its coverage target and cover points are not built.
-- The 64-channel digitizer testbench takes 8 to 13 minutes to build on 3 cores, most of it in the
-  channel code, which is most of the digitizer's CI time.
+- The digitizer is not laid out whole, and only its channel sits in a clean layout (missed).
+  `fc_dig` has 167,735 cells at its smallest size of 8 channels, against about 40,000 that fit,
+  and the runs of `fc_dig_collect`, `fc_dig_interp`, `fc_dig_sort`, `fc_dig_cascade`,
+  `fc_dig_link`, `fc_dig_time` and the register block were not made, because the layouts of
+  `fc_cdu` held the machine. The synthesis at 64 channels, the channel's layout and the gate-level
+  runs were made on the RTL before the crossing's arming level, the tail edge, the rule-4 window and
+  the cascade's late floor across a rise of `ENABLE` were added, and must be made again. At 64
+  channels the setup slack before placement is only +33.8 ps, and 1,665 ps of the worst path is
+  the unbuffered net from `stage_cycle_q` in `fc_dig` to 374 pins in the channels, which no layout
+  has yet buffered.
+- The digitizer's gate-level runs are at 8 channels only.
+- `make ci` is not measured on a quiet machine on this tree. From a clean clone with an empty HOME
+  and compiler cache, at a machine load of 25 to 55 from layouts and other builds, it took 52 min
+  20 s and 9,468 CPU seconds for both blocks, against 9,000: tests 4,432, mutants 4,102, formal
+  755, lint and elab 174. Six proofs stopped at their 600 s wall-clock limit under that load, and
+  one test failed on its stimulus (fixed since). All 39 proofs pass alone on the same tree. The eqy
+  proofs of mutant rows 10 and 17 take about 650 CPU seconds, because eqy proves each of their
+  partitions in a Yosys process of its own. A 2-core run was not made, so its time is not known.
+- Rows 2 and 33 of the digitizer's mutant table are the same mutant (`push = 1'b0` to `1'b1` in
+  `fc_dig_cascade`), because row 33 was drawn by its recorded line number after row 2's line had
+  moved. Both are killed.

@@ -485,9 +485,11 @@ Formal proofs
 ``make formal`` runs every SymbiYosys proof in ``formal/``, most of them with ``abc pdr`` and the
 histogram line proofs with k-induction (``smtbmc`` and yices, depth 12). Every proof is complete
 except ``merge_join_links4``, which is bounded at a depth of 24 cycles. An undecided or timed-out
-proof fails the target. The properties are written as
-immediate assertions in the small wrappers ``formal/*_check.sv``, and each has a concurrent
-counterpart in its unit that runs in every simulation.
+proof fails the target, and each run has a wall-clock limit of 600 s. The cover run of the
+histogram lines uses bitwuzla, which reaches its deepest cover (13 steps) in about half the time
+that yices needed on a loaded machine. The properties are written as immediate assertions in the
+small wrappers ``formal/*_check.sv``, and each has a concurrent counterpart in its unit that runs
+in every simulation.
 
 .. list-table::
    :header-rows: 1

@@ -14,7 +14,7 @@ pending2_cover: depth 40
 [engines]
 pending2: smtbmc yices
 pending4: smtbmc yices
-pending2_cover: smtbmc yices
+pending2_cover: smtbmc bitwuzla
 
 [script]
 pending2: read_slang -D SYNTHESIS -G PendingDepth=2 fc_pkg.sv fc_fifo.sv fc_hist_pending.sv fc_hist_lines.sv fc_hist_mem.sv fc_hist_lines_check.sv --top fc_hist_lines_check

@@ -486,8 +486,8 @@ Formal proofs
 histogram line proofs with k-induction (``smtbmc`` and yices, depth 12). Every proof is complete
 except ``merge_join_links4``, which is bounded at a depth of 24 cycles. An undecided or timed-out
 proof fails the target, and each run has a wall-clock limit of 600 s. The cover run of the
-histogram lines uses bitwuzla, which reaches its deepest cover (13 steps) in about half the time
-that yices needed on a loaded machine. The properties are written as immediate assertions in the
+histogram lines uses bitwuzla, which reached its deepest cover (13 steps) within 356 s on a loaded
+machine, where yices had not reached it after 600 s. The properties are written as immediate assertions in the
 small wrappers ``formal/*_check.sv``, and each has a concurrent counterpart in its unit that runs
 in every simulation.
 

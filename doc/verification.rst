@@ -485,11 +485,12 @@ Formal proofs
 ``make formal`` runs every SymbiYosys proof in ``formal/``, most of them with ``abc pdr`` and the
 histogram line proofs with k-induction (``smtbmc`` and yices, depth 12). Every proof is complete
 except ``merge_join_links4``, which is bounded at a depth of 24 cycles. An undecided or timed-out
-proof fails the target, and each run has a wall-clock limit of 600 s. The cover run of the
-histogram lines uses bitwuzla, which reached its deepest cover (13 steps) within 356 s on a loaded
-machine, where yices had not reached it after 600 s. The properties are written as immediate assertions in the
-small wrappers ``formal/*_check.sv``, and each has a concurrent counterpart in its unit that runs
-in every simulation.
+proof fails the target. Each run has a wall-clock limit of 1,200 s, because the longest proofs
+take about 330 s alone and ran past 600 s beside the test and mutant lanes of ``make ci``. The
+cover run of the histogram lines uses bitwuzla, which reached its deepest cover (13 steps) within
+356 s on a loaded machine, where yices had not reached it after 600 s. The properties are written
+as immediate assertions in the small wrappers ``formal/*_check.sv``, and each has a concurrent
+counterpart in its unit that runs in every simulation.
 
 .. list-table::
    :header-rows: 1

@@ -4,7 +4,9 @@ set -uo pipefail
 
 here=$(cd "$(dirname "$0")" && pwd)
 out=$(mkdir -p "${1:-$here/../build/formal}" && cd "${1:-$here/../build/formal}" && pwd)
-limit=${FORMAL_TIMEOUT:-600}
+# The longest proof takes about 330 s alone, and the test and mutant lanes of make ci can double that
+# even at their lowest priority, so each run gets 1,200 s before it counts as undecided.
+limit=${FORMAL_TIMEOUT:-1200}
 
 # name, sby file, task, and full proof, bounded proof or cover run
 proofs=(

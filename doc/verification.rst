@@ -297,7 +297,7 @@ the README's results and layout tables name for each.
        ``fc_dig`` 16 of 16 pass: 10 complete proofs, 6 cover runs
    * - line, branch and cover-point coverage of ``fc_cdu``
      - ``make coverage BLOCK=cdu``
-     - 96.6 % of lines (1,326 of 1,372), 98.0 % of branches (690 of 704), 109 of 109 cover points
+     - 96.7 % of lines (1,353 of 1,399), 97.6 % of branches (693 of 710), 109 of 109 cover points
        hit with the unit testbenches' points merged, none waived
    * - one-line mutants
      - ``make mutants``

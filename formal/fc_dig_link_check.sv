@@ -9,6 +9,7 @@ module fc_dig_link_check
     input logic                          clk_i,
     input logic                          rst_ni,
     input logic                          enable_i,
+    input logic                          enable_rising_i,
     input logic [HeartbeatIntervalW-1:0] interval_i,
     input logic                          in_valid_i,
     input logic [           OffsetW-1:0] in_offset_i,
@@ -55,6 +56,7 @@ module fc_dig_link_check
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .enable_i        (enable_i),
+      .enable_rising_i (enable_rising_i),
       .interval_i      (interval_i),
       .in_valid_i      (in_valid_i),
       .in_ready_o      (in_ready),
@@ -119,7 +121,10 @@ module fc_dig_link_check
     if (in_valid_i && heartbeat_time.valid) begin
       assume (!time_before(in_single.single_time, heartbeat_time.value));
     end
-    if (enable_i) assume (interval_i != '0 && 32'(interval_i) <= MaxHeartbeatInterval);
+    if (enable_i) begin
+      assume (32'(interval_i) >= MinHeartbeatInterval && 32'(interval_i) <= MaxHeartbeatInterval);
+    end
+    if (enable_rising_i) assume (!enable_i);
   end
 
   // one tagged single between resets

@@ -51,6 +51,7 @@ module fc_dig
 
   // settings and time
   dig_cfg_t                       cfg;
+  logic                           enable_rising;
   chan_cfg_t      [ Channels-1:0] chan_cfg;
   local_crystal_t [ Channels-1:0] crystal_map;
   time_load_t                     time_load;
@@ -263,6 +264,7 @@ module fc_dig
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
       .enable_i        (cfg.enable),
+      .enable_rising_i (enable_rising),
       .interval_i      (cfg.heartbeat_interval),
       .in_valid_i      (merged_valid),
       .in_ready_o      (merged_ready),
@@ -292,6 +294,7 @@ module fc_dig
       .apb_prdata_o     (apb_prdata_o),
       .apb_pslverr_o    (apb_pslverr_o),
       .cfg_o            (cfg),
+      .enable_rising_o  (enable_rising),
       .chan_cfg_o       (chan_cfg),
       .crystal_map_o    (crystal_map),
       .time_load_o      (time_load),

@@ -210,8 +210,8 @@ module fc_dig_channel
   assign ongoing = active && in_pulse && !expire;
   assign in_gate = state_q == ChanGate;
   assign first_start = active && !ongoing && (fire || (edge_seen && !armed_q));
-  assign second_start = ongoing && !in_gate &&
-      (fire || tail_edge || (edge_seen && (age > PulseAgeW'(PileupBlank))));
+  assign second_start = ongoing && !in_gate && (age > PulseAgeW'(PileupBlank)) &&
+      (fire || tail_edge || edge_seen);
   assign loss = ongoing && in_gate && (edge_seen || fire) && (age > PulseAgeW'(PileupBlank));
   assign start = first_start || second_start;
   assign finish = active && in_pulse && (expire || second_start);

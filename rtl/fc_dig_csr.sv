@@ -27,6 +27,7 @@ module fc_dig_csr
 
     // settings
     output dig_cfg_t                      cfg_o,
+    output logic                          enable_rising_o,
     output chan_cfg_t      [Channels-1:0] chan_cfg_o,
     output local_crystal_t [Channels-1:0] crystal_map_o,
 
@@ -305,7 +306,7 @@ module fc_dig_csr
           (enable_q ||
            !pulse_in_range(setup_written[5:0], setup_written[10:8], setup_written[22:16]));
       RegHeartbeat: begin
-        decode_refused = apb_pwrite_i && (setup_written[3:0] == '0 ||
+        decode_refused = apb_pwrite_i && (32'(setup_written[3:0]) < MinHeartbeatInterval ||
                                           32'(setup_written[3:0]) > MaxHeartbeatInterval);
       end
       RegSnapshot:
@@ -600,6 +601,9 @@ module fc_dig_csr
       .irq_o   (irq_o)
   );
 
+  // the link must load nothing in the cycle before ENABLE rises
+  assign enable_rising_o = writes(RegControl) && written_q[0] && !enable_q;
+
   // settings out
   always_comb begin
     cfg_o.enable = enable_q;
@@ -649,7 +653,8 @@ module fc_dig_csr
                                  ({cfd_delay_q, cfd_fraction_q, pileup_delay_q, cfd_arm_q, gate_q,
                                    pre_q, inspect_q}))
   `FC_ASSERT(pulse_ordered, GateW'(pre_q) < gate_q && InspectW'(gate_q) <= inspect_q)
-  `FC_ASSERT(heartbeat_in_range, heartbeat_q != '0 && 32'(heartbeat_q) <= MaxHeartbeatInterval)
+  `FC_ASSERT(heartbeat_in_range,
+             32'(heartbeat_q) >= MinHeartbeatInterval && 32'(heartbeat_q) <= MaxHeartbeatInterval)
   `FC_ASSERT(snapshot_when_idle, snapshot |-> !snapshot_busy)
 
   `FC_COVER(

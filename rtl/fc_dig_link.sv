@@ -9,6 +9,7 @@ module fc_dig_link
 
     // settings
     input logic                          enable_i,
+    input logic                          enable_rising_i,
     input logic [HeartbeatIntervalW-1:0] interval_i,
 
     // merged stream
@@ -120,6 +121,7 @@ module fc_dig_link
 
   // output register
   logic                        load;
+  logic                        load_open;
   logic                        send_heartbeat;
   logic                        send_single;
   logic                        tvalid_q;
@@ -129,10 +131,13 @@ module fc_dig_link
   beat_heartbeat_t             heartbeat_beat;
   wmark_t                      presented_q;
 
+  // A beat loaded while a write that sets ENABLE completes would be first presented after the
+  // rise, so nothing is loaded then and the heartbeat of the new reference goes first.
   assign load = !tvalid_q || link_tready_i;
-  assign send_heartbeat = load && in_floor_i.valid &&
+  assign load_open = load && !enable_rising_i;
+  assign send_heartbeat = load_open && in_floor_i.valid &&
       (((due || waiting_q) && enable_i) || (buffer_valid && far_ahead));
-  assign send_single = load && !send_heartbeat && buffer_valid && last_known && !far_ahead;
+  assign send_single = load_open && !send_heartbeat && buffer_valid && last_known && !far_ahead;
   assign buffer_pop = send_single;
 
   always_comb begin
@@ -221,8 +226,12 @@ module fc_dig_link
                                    beat_time, presented_q.value))
   `FC_ASSERT(link_buffer_above_heartbeat, buffer_valid && presented_q.valid |-> !time_before(
                                           buffer_head.single_time, presented_q.value))
-  `FC_ASSERT(link_interval,
-             enable_i |-> interval_i != '0 && 32'(interval_i) <= MaxHeartbeatInterval)
+  `FC_ASSERT(link_nothing_new_at_rise, enable_rising_i |=> !link_tvalid_o || $past
+                                       (link_tvalid_o && !link_tready_i))
+  `FC_ASSERT(link_rise_from_disabled, enable_rising_i |-> !enable_i)
+  `FC_ASSERT(
+      link_interval,
+      enable_i |-> 32'(interval_i) >= MinHeartbeatInterval && 32'(interval_i) <= MaxHeartbeatInterval)
   `FC_ASSERT(link_buffer_count, buffer_valid == (buffer_count != '0))
   `FC_COVER(link_heartbeat_at_stall, tvalid_q && !link_tready_i && heartbeat_q && buffer_valid)
   `FC_COVER(link_heartbeat_merged, due && waiting_q)

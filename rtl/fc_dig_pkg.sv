@@ -59,6 +59,7 @@ package fc_dig_pkg;
   localparam int unsigned CascadeFifoDepth = 16;
   localparam int unsigned OutputDepth = 8;
   localparam int unsigned HeartbeatIntervalW = 4;
+  localparam int unsigned MinHeartbeatInterval = 2;
   localparam int unsigned MaxHeartbeatInterval = 12;
 
   typedef logic [CycleCountW-1:0] cycle_t;

@@ -47,6 +47,7 @@
 #define FC_DIG_HEARTBEAT                   0x02cu
 #define FC_DIG_HEARTBEAT_INTERVAL_MASK     0x0000000fu
 #define FC_DIG_HEARTBEAT_RESET             12u
+#define FC_DIG_HEARTBEAT_MIN               2u
 #define FC_DIG_HEARTBEAT_MAX               12u
 
 #define FC_DIG_CFD                         0x040u

@@ -103,6 +103,7 @@ module tb_order
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .enable_i        (enable_i),
+      .enable_rising_i (1'b0),
       .interval_i      (interval_i),
       .in_valid_i      (merged_valid),
       .in_ready_o      (merged_ready),

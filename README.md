@@ -201,7 +201,7 @@ from the samples driven.
   at any time, a crystal map, and `TIME_OFFSET`.
 - Cascade input with time extension, drops by reason, a 16-entry FIFO, the `CASCADE_SKEW` rule for
   a silent or absent upstream, and a late drop, merged 2-way with the local singles.
-- Heartbeats every `HEARTBEAT` cycles (at most 12) counted from the due time, a heartbeat time held
+- Heartbeats every `HEARTBEAT` cycles (2 to 12) counted from the due time, a heartbeat time held
   while it waits and never below the last beat sent, bridging heartbeats, and an 8-entry output
   buffer.
 - Module time loaded on `sync_i`, refused with a sticky error while enabled, and latency settings

@@ -176,9 +176,11 @@ The link keeps the Fuchu-CDU link contract.
 * While ``ENABLE`` is set, heartbeats fall due every ``HEARTBEAT`` cycles (at most 12, which is
   48 ns), and while the link is ready consecutive heartbeats leave no more than ``HEARTBEAT`` + 1
   cycles apart.
-* Every rise of ``ENABLE`` starts a new reference. The first beat after it is a heartbeat, and that
-  heartbeat is neither raised to nor limited by the beats sent before the rise, so it may be below
-  them after a time load or a lowered ``TIME_OFFSET``. The receiving link must then be restarted.
+* Every rise of ``ENABLE`` starts a new reference, and the first new beat after the rise is a
+  heartbeat. A beat presented before the rise that still waits for ``link_tready_i`` cannot be
+  withdrawn and is sent ahead of it. That heartbeat is neither raised to nor limited by the beats
+  presented before the rise, so it may be below them after a time load or a lowered
+  ``TIME_OFFSET``. The receiving link must then be restarted.
 
 ``link_tvalid_o`` is never withdrawn and ``link_tdata_o`` is held while a beat waits for
 ``link_tready_i``.
@@ -192,18 +194,18 @@ heartbeat is presented in the cycle after it falls due, or once the beat present
 accepted, ahead of any buffered single. At most one heartbeat waits, so a heartbeat that falls due
 while another waits is merged with it and nothing is queued behind a stalled link. Because a due
 heartbeat goes first, an interval of a few cycles leaves a link under back-pressure little room for
-singles, and the queues then overflow. Intervals of 8 to 12 cycles are intended, and 1 to 7 are
-accepted for tests.
+singles, and the queues then overflow. Intervals of 8 to 12 cycles are intended, and 2 to 7 are
+accepted for tests. An interval of 1 is refused, because a heartbeat would then fall due in every
+cycle and leave no cycle for a single.
 
 A heartbeat takes its time when it is first presented and holds it while it waits. The time is the
 lowest time the digitizer can still send: the minimum of the oldest single in the 8-entry output
 buffer and the merge floor (see :doc:`dig_processing`, section Merge), raised to the time of the
-last beat sent if it is lower, and limited to that time plus 2^14 - 1, where only beats sent since
-``ENABLE`` last rose count. While the merge floor is unknown, no heartbeat is presented and the due
-heartbeat waits. The floor is unknown in the waits after a reset, a load or a ``TIME_OFFSET`` change
-(see Time), in the cycle in which the cascade input becomes active, and while the cascade's term has
-not started.
-No single is sent after a rise of ``ENABLE`` before its first heartbeat.
+last beat sent if it is lower, and limited to that time plus 2^14 - 1, where only beats first
+presented since ``ENABLE`` last rose count. While the merge floor is unknown, no heartbeat is
+presented and the due heartbeat waits. The floor is unknown in the waits after a reset, a load or a
+``TIME_OFFSET`` change (see Time), in the cycle in which the cascade input becomes active, and while
+the cascade's term has not started.
 
 A bridging heartbeat is placed before any single that is 2^14 LSB or more above the last beat sent.
 It is presented in the single's place, outside the schedule, with the limited time above, and the
@@ -309,7 +311,8 @@ presented when the heartbeat falls due, and 3 cycles from the upstream heartbeat
 Singles that pass through a digitizer from its cascade input take at most 7 of those 16 cycles, so
 the bound covers the singles of every digitizer in the chain. The bound holds while the link is
 ready. Every record that leaves the collect tree ahead of the single, every beat sent ahead of it
-and every cycle with ``link_tready_i`` low adds one cycle.
+and every cycle with ``link_tready_i`` low adds one cycle. So does the cycle in which a write that
+sets ``ENABLE`` completes, because the link loads no beat in it.
 
 With the largest ``INSPECT`` of 127 a chain of 16 digitizers presents every single within 403
 cycles (1.612 us) of its crossing sample. The upstream term of the k-th digitizer then trails module
@@ -393,7 +396,7 @@ value that it would leave.
      - ``HEARTBEAT``
      - RW
      - 12
-     - 3:0 heartbeat interval in cycles, 1 to 12. Other values are refused.
+     - 3:0 heartbeat interval in cycles, 2 to 12. Other values are refused.
    * - 0x040
      - ``CFD``
      - RW
@@ -521,7 +524,10 @@ by sample. A ``CRYSTAL`` or ``FINE`` write that completes in cycle w is seen by 
 that reaches the crystal map or the table in cycle w + 1 or later. Software that needs a clean cut
 writes them while no pulse is in flight. A write to ``CONTROL`` or ``CASCADE_SKEW`` changes the
 cascade input and the link from cycle w + 1, so a cascade beat accepted in cycle w is handled under
-the old state. A write to ``HEARTBEAT`` applies from the next due cycle after cycle w.
+the old state. When a ``CONTROL`` write sets ``ENABLE`` while it is clear, the link loads no beat in
+cycle w. No beat is then first presented in cycle w + 1, and the heartbeat of the new reference is
+presented in cycle w + 2 at the earliest. A write to ``HEARTBEAT`` applies from the next due cycle
+after cycle w.
 
 A channel's samples are processed whether or not the channel or the digitizer is enabled, so that its
 baseline, delay lines and re-arm state follow the signal. A channel makes pulses only while both

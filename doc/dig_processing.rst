@@ -121,8 +121,8 @@ a time. For each sample n at which the channel is active, the rules below apply 
 #. A pulse in progress with n <= g (inside its gate) that sees a pile-up edge at n, or a trigger
    firing at n, with n - t > 2, is flagged, and the edge is counted as a pile-up loss. The second
    pulse makes no record.
-#. A pulse in progress with n > g (after its gate) is flagged and completes at n if the trigger fires
-   at n, or if a pile-up edge or a tail edge is at n, with n - t > 2. A new pulse, also flagged,
+#. A pulse in progress with n > g (after its gate) and n - t > 2 is flagged and completes at n if
+   the trigger fires at n, or if a pile-up edge or a tail edge is at n. A new pulse, also flagged,
    starts at t = n.
 
 A tail edge is at sample n when a pulse is in progress, n > h with h the later of g and t + 4, the
@@ -149,7 +149,7 @@ The crossing window of a pulse starts at w = t - 3. For a pulse started by rule 
 later of t - 3 and m1 + 1, where m1 is the crossing of the pulse that rule 4 completed, so the second
 pulse never takes the first one's crossing. If the completed pulse had no crossing, w = t - 3.
 
-.. list-table:: Second edge at sample t2 after a trigger at t
+.. list-table:: Second edge or trigger at sample t2 after a pulse starts at t
    :header-rows: 1
 
    * - t2
@@ -161,7 +161,7 @@ pulse never takes the first one's crossing. If the completed pulse had no crossi
    * - t + 3 to g
      - flagged
      - no record, counted as a pile-up loss
-   * - g + 1 to t + I + 2
+   * - g + 1 to t + I + 2, and t + 3 at the earliest
      - flagged, completes at t2
      - starts at t2, flagged
    * - t + I + 3 and later

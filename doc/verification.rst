@@ -311,11 +311,12 @@ the README's results and layout tables name for each.
      - ``make synth``
      - 551,354 cells, 310,896 um2, worst setup slack +446 ps and hold slack +47.8 ps at the slow
        corner
-   * - gate-level simulation
-     - ``make gls``
-     - the smoke test passes on the whole 4-link netlist with the histogrammer at 8 lines and both
-       build options on, and that netlist leaves reset from X with every control output known
-       (Icarus)
+   * - gate-level simulation of ``fc_cdu`` at 4 links, histogrammer at 8 lines, both build options
+       on
+     - ``make gls BLOCK=cdu``
+     - ``smoke`` passes with the laid-out units as netlists in the RTL top and on the whole netlist
+       flattened to Liberty functions (Verilator), and the whole netlist leaves reset from X with
+       every control output known (Icarus)
    * - line, branch and cover-point coverage of ``fc_dig``
      - ``make coverage BLOCK=dig``
      - 93.0 % of lines (545 of 586), 99.7 % of branches (289 of 290), 60 of 61 cover points hit,
@@ -326,8 +327,8 @@ the README's results and layout tables name for each.
        before the arming level, the tail edge and the cascade fix
    * - gate-level simulation of ``fc_dig`` at 8 channels, same RTL
      - ``make gls BLOCK=dig``
-     - the smoke test passes on the netlist, which leaves reset from X with every control output
-       known (Icarus)
+     - ``smoke`` passes on the whole netlist flattened to Liberty functions (Verilator), and the
+       netlist leaves reset from X with every control output known (Icarus)
    * - layout at the WC and BC corners
      - ``make pnr``
      - ``fc_cdu``: 14 runs clean, covering 19 of its 34 modules. ``fc_dig``: the channel alone
@@ -347,9 +348,9 @@ The following were not run or did not pass.
        machine shared with the other work (README, section Known issues).
    * - layout of ``fc_dig`` whole and of its units other than the channel
      - ``fc_dig`` has 167,735 cells at 8 channels, and the unit runs were not made for time.
-   * - synthesis, channel layout and gate-level runs of ``fc_dig`` on this tree's channel and
-       cascade
-     - Not run again after the last rule changes.
+   * - synthesis, channel layout and gate-level runs of ``fc_dig`` on this tree's RTL
+     - Not run again after the last changes to the channel, the cascade, the link and the register
+       block.
    * - ``make ci`` pinned to two cores
      - Not run on this tree.
 
@@ -569,8 +570,8 @@ are whole cycles.
    * - ``dig_link_depth2``
      - ``fc_dig_link``, 2-entry output buffer
      - every beat is at or above the beat before it and less than 2^14 LSB above it, no beat is
-       below a heartbeat presented since ``ENABLE`` last rose, the first beat after reset or a rise
-       of ``ENABLE`` is a heartbeat, singles of equal time leave in index order, a beat is held
+       below a heartbeat presented since ``ENABLE`` last rose, the first new beat after reset or a
+       rise of ``ENABLE`` is a heartbeat, singles of equal time leave in index order, a beat is held
        until taken, a tagged single leaves once unchanged
      - ``link_in_order``, ``link_legal_step``, ``link_above_heartbeat``, ``link_heartbeat_first``,
        ``link_beat_held``, ``link_beat_stable``
@@ -809,15 +810,56 @@ measured alone, with the compiler cache off.
 Gate-level simulation
 ---------------------
 
-``make gls`` runs the smoke test of the top-level testbench in Verilator on a 4-link build in which
-the units that have been laid out are replaced by their synthesized netlists: every ``fc_ingress``
-instance (one netlist per link, because ``LinkIndex`` is a constant inside it),
-``fc_coinc_prompt`` and ``fc_coinc_delayed``. The netlists are synthesized by the OpenROAD flow at
-the parameters that the top gives them and run with the ASAP7 cell models of the flow, flip-flop
-models of our own in ``dv/gls`` and the RAM macro models in ``syn/macros``. The rest of the block is
-RTL. It then synthesizes the whole 4-link block, and Icarus starts that netlist from unknown state
-and checks that every control output is known for 32 cycles after reset.
+``make gls`` synthesizes each block with the OpenROAD flow at a reduced size and simulates its
+netlist. ``fc_cdu`` is built with 4 links, ``HistCacheLines`` 8, ``HistMaxFills`` 4,
+``HistPendingDepth`` 8, ``HistInputDepth`` 8 and both build options on, and the digitizer with
+``Channels`` 8. The test is ``smoke`` with seed 1 in both blocks. ``GLS_LINKS``, ``GLS_PARAMS``,
+``GLS_TEST``, ``GLS_CHANNELS`` and ``GLS_DIG_TEST`` change these settings. The steps below run in
+the order of the table, and the first failing step ends the run.
 
-The whole 4-link netlist was also built in Verilator, without tracing, with ``--x-assign fast``,
-``--output-split`` and ``-O1`` for the C++ compile. Verilation did not finish within 40 minutes on
-two cores, so no top-level test runs on the whole netlist.
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - blocks
+     - simulator and models
+     - pass condition
+   * - laid-out units as netlists in the RTL top
+     - ``fc_cdu``
+     - Verilator, with the ASAP7 Verilog models of the combinational cells, the project's flip-flop
+       models in ``dv/gls`` and the RAM macro models in ``syn/macros``
+     - the test passes
+   * - reset of the whole netlist from unknown state
+     - both
+     - Icarus, with the ASAP7 Verilog models of every cell, flip-flops included, and the RAM macro
+       models
+     - every control output known in each of the 32 cycles after the release of reset
+   * - whole netlist, flattened
+     - both
+     - Verilator, with every combinational cell replaced by the function of its TT Liberty file,
+       every flip-flop by the project's models and the RAM macros by their models
+     - the test passes
+
+In the first step every ``fc_ingress`` instance (one netlist per link, because ``LinkIndex`` is a
+constant inside it), ``fc_coinc_prompt`` and ``fc_coinc_delayed`` are replaced by their netlists,
+synthesized at the parameters that the top gives them. The rest of the block is RTL. The modules of
+each unit netlist take the unit's run name as a prefix, so that the netlists of the links do not
+clash.
+
+The other two steps take the netlist of the whole block. The reset check holds ``rst_ni`` low for 8
+cycles from unknown state, with every data input unknown. The control outputs are the link
+handshakes, ``apb_pready_o``, ``apb_pslverr_o``, ``irq_o`` and, in ``fc_cdu``, the valid and ready
+outputs of the AXI4 manager. In the digitizer ``link_tvalid_o``, ``casc_tready_o`` and
+``apb_pready_o`` must also be low in every cycle of the reset.
+
+For the last step Yosys flattens the netlist into one module. Verilator builds the block's
+top-level testbench around it with the generated C++ compiled at ``-O0`` and runs the test. The
+testbench's probes of internal signals are left out, because the netlist does not keep those
+signals. The cells are replaced by their functions because Verilator did not finish the 4-link
+netlist of ``fc_cdu`` as cell instances within 40 minutes on two cores.
+
+The flattened run checks the synthesized logic cycle by cycle, as the Liberty functions, the
+flip-flop models and the macro models give it. It does not run the ASAP7 Verilog cell models, which
+only the first step (combinational cells) and the reset check (every cell) use, and it has no
+unknown values. No step models delays. Timing is checked only by the static timing analysis of
+``make synth`` and ``make pnr``.

@@ -142,8 +142,8 @@ restarts the Fuchu-CDU link. The watermarks need about 20 cycles to carry the ne
 pipeline, so the merge floor is unknown in the 32 cycles after the reset release, in cycles k + 1 to
 k + 32 after a ``sync_i`` in cycle k that applies a load, and in cycles w + 1 to w + 32 after a write
 that changes ``TIME_OFFSET`` completes in cycle w. A write of the same ``TIME_OFFSET`` value starts no
-such wait. While the floor is unknown the link sends neither a heartbeat nor a single, so ``ENABLE``
-may be set at any time. A heartbeat already presented is still sent.
+such wait. While the floor is unknown the link presents no heartbeat, and after a rise of ``ENABLE``
+no single either, so ``ENABLE`` may be set at any time. A beat already presented is still sent.
 
 Link output
 -----------
@@ -175,12 +175,15 @@ The link keeps the Fuchu-CDU link contract.
   forward jump.
 * While ``ENABLE`` is set, heartbeats fall due every ``HEARTBEAT`` cycles (at most 12, which is
   48 ns), and while the link is ready consecutive heartbeats leave no more than ``HEARTBEAT`` + 1
-  cycles apart.
+  cycles apart. A write that sets ``CASCADE_ENABLE`` while ``ENABLE`` stays set is the exception,
+  because the next heartbeat waits for the cascade's term (see Heartbeats), so software sets both
+  bits in one write.
 * Every rise of ``ENABLE`` starts a new reference, and the first new beat after the rise is a
   heartbeat. A beat presented before the rise that still waits for ``link_tready_i`` cannot be
   withdrawn and is sent ahead of it. That heartbeat is neither raised to nor limited by the beats
   presented before the rise, so it may be below them after a time load or a lowered
-  ``TIME_OFFSET``. The receiving link must then be restarted.
+  ``TIME_OFFSET``, or 2^14 LSB or more above them after a pause. The receiving link must therefore
+  be restarted before every rise, once the beats of the previous run have been accepted.
 
 ``link_tvalid_o`` is never withdrawn and ``link_tdata_o`` is held while a beat waits for
 ``link_tready_i``.
@@ -621,5 +624,6 @@ Software sequence
 After reset, software writes the global settings, loads the fine-time table (see
 :doc:`dig_processing`, section Fine-time table), sets each channel's threshold, baseline, crystal
 index and enable, and arms a time load. After the common ``sync_i`` it sets ``ENABLE``, and
-``CASCADE_ENABLE`` on every digitizer that has an upstream neighbour. To end a run it clears
-``ENABLE`` and waits for the link to go quiet.
+``CASCADE_ENABLE`` on every digitizer that has an upstream neighbour, in the same write. To end a
+run it clears ``ENABLE`` and waits for the link to go quiet. Before it sets ``ENABLE`` again it
+restarts the receiving link.

@@ -133,13 +133,13 @@ Reset
 
 While ``rst_ni`` is low, and until the synchronized reset is released two clock edges after
 ``rst_ni`` rises, every ``link_tready_o`` is low, ``apb_pready_o`` is low, and ``axi_awvalid_o``,
-``axi_wvalid_o`` and ``axi_arvalid_o`` are low. An APB access that is in progress while the
-internal reset is still asserted waits with ``apb_pready_o`` low and completes normally once it is
-released. ``link_tready_o`` rises in the first cycle after the release. Reset clears every
-register to the value in the register map, clears every counter, pointer, queue and pending switch,
-and disables every link. Table contents are not reset, so software reloads the calibration tables
-after a reset. AXI transactions outstanding at reset are abandoned, and the memory interconnect
-must be reset with the block.
+``axi_wvalid_o`` and ``axi_arvalid_o`` are low. ``link_tready_o`` and ``apb_pready_o`` can first be
+high in the cycle that ends with the fourth rising edge after ``rst_ni`` rises. An APB access that
+is in progress while the internal reset is still asserted waits with ``apb_pready_o`` low and
+completes normally in that cycle or later. Reset clears every register to the value in the register
+map, clears every counter, pointer, queue and pending switch, and disables every link. Table
+contents are not reset, so software reloads the calibration tables after a reset. AXI transactions
+outstanding at reset are abandoned, and the memory interconnect must be reset with the block.
 
 Links
 -----
@@ -301,8 +301,8 @@ and the floor F(c0 - 1) = M(c0 - Lag), so none of its singles can be released be
 the merge has already passed, and its first single needs a heartbeat.
 
 A write that clears the bit and completes in cycle d makes cycle d the last in which the link runs.
-The singles in its FIFO are discarded and counted in its loss counter, and it leaves the merge. M
-keeps its value.
+The latest singles that it accepted and the merge has not taken, at most 131, are discarded and
+counted in its loss counter, and it leaves the merge. M keeps its value.
 
 Watermarks only move while links deliver beats. Disabling every link freezes the singles still in
 the pipeline until a link is enabled again, so software ends a scan by letting the heartbeats of the
@@ -312,11 +312,11 @@ Configuration registers
 -----------------------
 
 Registers are 32 bits wide at word addresses. Accesses complete without wait states, with two
-exceptions. A read of ``TABLE_DATA_LO`` holds ``apb_pready_o`` low for three cycles of its access
-phase, or four when a switch is done in its setup cycle. A write of ``SWITCH_CANCEL`` holds it low
-for exactly two cycles, whether it is accepted or refused. An access to an unmapped address, a write
-to a read-only register and every refused access below complete with ``apb_pslverr_o`` high and have
-no effect. Reserved bits read as zero. A write-only register reads as zero.
+exceptions. An accepted read of ``TABLE_DATA_LO`` holds ``apb_pready_o`` low for three cycles of its
+access phase, or four when a switch is done in its setup cycle. A write of ``SWITCH_CANCEL`` holds
+it low for exactly two cycles, whether it is accepted or refused. An access to an unmapped address,
+a write to a read-only register and every refused access below complete with ``apb_pslverr_o`` high
+and have no effect. Reserved bits read as zero. A write-only register reads as zero.
 
 .. list-table:: Global registers
    :header-rows: 1
@@ -361,7 +361,9 @@ no effect. Reserved bits read as zero. A write-only register reads as zero.
      - RO
      - 0
      - 0 active epoch, 1 active table bank, 2 switch armed (not yet fired), 3 switch busy (armed
-       or fired, not yet done), 4 last switch was late
+       or fired, not yet done), 4 last switch was late. Bits 0 and 1 change when the switch fires.
+       Bit 2 still reads one in the cycle after the firing, so for that cycle the new epoch shows
+       with the switch armed.
    * - 0x020
      - ``SWITCH_TIME_LO``
      - RW
@@ -545,7 +547,7 @@ settings.
    * - 0x018
      - ``TOF_BINS``
      - 1
-     - 5:0 TOF bins, 1 to 32 (0 is taken as 1)
+     - 5:0 TOF bins, 1 to 32 (0 is taken as 1 and a value above 32 as 32)
    * - 0x020, 0x024
      - ``HIST_PROMPT_BASE``
      - 0
@@ -557,15 +559,15 @@ settings.
    * - 0x030
      - ``STRIDE_PLANE``
      - 0
-     - bins per plane
+     - 31:0 bins per plane
    * - 0x034
      - ``STRIDE_VIEW``
      - 0
-     - bins per view
+     - 31:0 bins per view
    * - 0x038
      - ``STRIDE_RADIAL``
      - 0
-     - bins per radial bin
+     - 31:0 bins per radial bin
    * - 0x100 + 4r
      - ``FOV[r]``
      - all ones
@@ -573,7 +575,8 @@ settings.
    * - 0x200 + 4k
      - ``SPAN[k]``
      - 0x8000_0000
-     - ring difference k - 63: 31 valid, 20:16 segment, 12:0 signed plane base
+     - ring difference k - 63: 31 valid, 20:16 segment (held for software and used by nothing else),
+       12:0 signed plane base
 
 Calibration table access
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -724,7 +727,8 @@ level) sets it again after a clear while its condition still holds.
      - any error response (SLVERR or DECERR)
    * - 7
      - link error
-     - a beat of an enabled link is dropped (beats discarded on a disabled link do not count)
+     - a beat of an enabled link is dropped (beats discarded on a disabled link do not count, nor
+       do singles discarded when a link is disabled)
 
 Counters
 ~~~~~~~~
@@ -776,7 +780,7 @@ counted.
    * - 17
      - delayed events accepted
    * - 18
-     - records written (events and markers)
+     - records placed in the ring (events and markers), those of failed writes included
    * - 19
      - event records dropped at a full ring
    * - 20
@@ -898,17 +902,27 @@ that, so software may clear and reuse the buffer. A failed fill or write-back co
 it held as lost. Two consecutive frames must use different buffers, because the lines of the old
 frame are invalidated when it closes.
 
-The latency target holds while histogram increments arrive at no more than the rated 40 M/s (R),
-and an epoch or frame switch adds no wait of its own. Faster increments fill the histogrammer's
-input, and the LOR stage then holds back the sorter, so list-mode records wait as well. Number the
-accepted events in output order, and let h(p) be the number of histogram increments among the
-events before event p and e(p) the time at which the later single of event p is accepted on its
-link. Events reach the histogrammer in output order, so event q is offered no later than any event
-behind it would be without back-pressure, and the histogrammer takes at least R increments per
-second while one is waiting. Event p is therefore delayed by at most::
+The latency target holds while histogram increments arrive at no more than the rated 40 M/s (R)
+and list-mode records at no more than 425 M/s (Rl), and an epoch or frame switch adds no wait of its
+own. The sorter evaluates one prompt and one delayed candidate per cycle and passes on at most one
+event per cycle. List mode places at most one record per cycle, which is Rl. Faster increments fill
+the histogrammer's input and faster records fill the list-mode input. The LOR stage then holds back
+the sorter, and once the link FIFOs are full the links are back-pressured. Records and counts wait,
+and no event is lost. Back-pressure can still make a single late through stall cycles, as given in
+section Time extension and drops on arrival.
 
-   B(p) = max over q <= p of ( (h(p) - h(q)) / R - (e(p) - min of e(r) for q <= r <= p) )
+Number the accepted events in output order. Let h(p) be the number of histogram increments among the
+events before event p, n(p) the number of list-mode records before event p, markers included, plus
+one for each switch, and e(p) the time at which the later single of event p is accepted on its link.
+Events reach the histogrammer and list mode in output order, so event q is offered no later than any
+event behind it would be without back-pressure. The histogrammer takes at least R increments per
+second while one is waiting, and list mode places Rl records per second while one is waiting and
+the ring has space. Event p is therefore delayed by at most B(p) + Bl(p), where::
 
-Its list-mode record is written within S + 500 ns + B(p) of e(p), and its count is in memory
-within the bound for an isolated event in *Fuchu-CDU histogrammer*, section Count latency, plus
-B(p).
+   B(p)  = max over q <= p of ( (h(p) - h(q)) / R  - (e(p) - min of e(r) for q <= r <= p) )
+   Bl(p) = max over q <= p of ( (n(p) - n(q)) / Rl - (e(p) - min of e(r) for q <= r <= p) )
+
+Its list-mode record is written (its W beat accepted) within S + 500 ns + B(p) + Bl(p) of e(p), and
+``RING_WRITE`` covers it one memory latency later, when the write response returns. Its count is in
+memory within the bound for an isolated event in *Fuchu-CDU histogrammer*, section Count latency,
+plus B(p) + Bl(p).

@@ -86,9 +86,9 @@ four unit layouts made on the release 1.0 RTL of those units, as the layout tabl
 
 | figure | value | target | measured by |
 |---|---|---|---|
-| aggregate singles rate without loss, 32 links, full skew | 336 to 352 Mcps, no single lost, largest skew at the ports 1999.4 to 2000.7 ns | 340 Mcps with 2 us skew | `make test` (`rate_340`, seeds 1 to 4) |
-| list-mode latency, later single in to record written | max 2261 ns, mean 0.85 us | 2.5 us | `make test` (`rate_340`) |
-| sort at up to 380 M singles/s, 32 links, full skew, 4 ns take-all window, both list-mode kinds | 368 to 385 Mcps, no single lost, list-mode latency max 2313 to 2431 ns | 380 M singles/s, 2.5 us | `make test` (`rate_380`, seeds 1 to 4) |
+| aggregate singles rate without loss, 32 links, full skew | 336 to 352 Mcps, of which 61 to 62 % (207 to 216 M/s) reach the sorter, no single lost, largest skew at the ports 1999.4 to 2000.7 ns | 340 Mcps with 2 us skew | `make test` (`rate_340`, seeds 1 to 4, the sorter share with `FC_TB_VERBOSE=1`) |
+| list-mode latency, later single in to record written | max 2261 ns, mean 0.85 us, with 207 to 216 M singles/s into the sorter | 2.5 us | `make test` (`rate_340`, seeds 1 to 4, the sorter rate with `FC_TB_VERBOSE=1`) |
+| sort at up to 380 M singles/s, 32 links, full skew, 4 ns take-all window, both list-mode kinds | 368 to 385 Mcps, of which 61 to 62 % (225 to 237 M/s) reach the sorter, no single lost, list-mode latency max 2313 to 2431 ns | 380 M singles/s, 2.5 us | `make test` (`rate_380`, seeds 1 to 4, the sorter share with `FC_TB_VERBOSE=1`) |
 | list-mode and histogram latency across an epoch and a frame switch | list mode max 2217 ns, histogram max 2452 ns, at 355 to 374 Mcps with 28 to 32 M increments/s | 2.5 us | `make test` (`switch_340_rated`, seeds 1 to 4) |
 | the same with the histogram overloaded 2.5 to 2.9 times (101 to 114 M increments/s) | list mode max 4727 ns, histogram max 5379 ns, within the backlog bound of the interface page, section Histogram | 2.5 us, held up to the rated 40 M increments/s | `make test` (`switch_340`, seeds 1 to 4) |
 | counts after an epoch and a frame switch at full rate | equal to the model at 355 to 374 Mcps | no change | `make test` (`switch_340`) |

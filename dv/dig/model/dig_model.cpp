@@ -166,7 +166,7 @@ void Channel::step(unsigned sample, uint64_t time, bool active, const Settings& 
         pulse_.flagged = true;
         counts[kPileupLoss]++;
       }
-    } else if (fires || ((edge || tail_edge) && n - pulse_.trigger > 2)) {
+    } else if ((fires || edge || tail_edge) && n - pulse_.trigger > 2) {
       pulse_.flagged = true;
       uint64_t crossing = complete(records);
       start(n, crossing != 0 ? std::max(n - 3, crossing + 1) : n - 3, true, settings);

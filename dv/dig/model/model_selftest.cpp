@@ -364,6 +364,43 @@ void test_window_after_crossing() {
   }
 }
 
+// With GATE 1 the first pulse is past its gate from t + 1 on. Its tail is cut after 61, so it
+// re-arms on the third sample of zero, and the next sample of 56 rises 102 above the relaxed valley
+// of -46. That edge lies below the threshold and starts a second pulse by rule 4. A trigger one or two samples later
+// belongs to that pulse's rise, and only one three samples later starts a third. No window holds a
+// crossing, so every pulse ends as a pile-up loss.
+void test_trigger_after_edge() {
+  for (unsigned late = 1; late <= 3; late++) {
+    Model model = channel_model();
+    Settings& settings = model.settings;
+    settings.cfd_delay = 8;
+    settings.cfd_fraction = 11;
+    settings.pileup_delay = 2;
+    settings.gate = 1;
+    settings.pre = 0;
+    settings.inspect = 127;
+    settings.hysteresis = 55;
+    settings.rearm_hold = 2;
+    settings.pileup_threshold = 84;
+
+    std::vector<int> signal = with_pulse({300, 700, 1000});
+    for (int j = 1; std::lround(1000 * std::exp(-j / 10.0)) > 57; j++)
+      signal.push_back(static_cast<int>(std::lround(1000 * std::exp(-j / 10.0))));
+    signal.insert(signal.end(), 3, 0);
+    std::vector<int> rise = {56, 60, 63};
+    rise.resize(late);
+    signal = join(join(signal, rise), exponential({400, 800, 1000}));
+    feed(model, signal, 160);
+
+    const uint64_t pulses = late < 3 ? 2 : 3;
+    EXPECT_EQ(model.units[0].counts[kTriggers], pulses);
+    EXPECT_EQ(model.units[0].counts[kPileupLoss], pulses);
+    EXPECT_EQ(model.units[0].counts[kFlagged], 0);
+    EXPECT_EQ(model.units[0].counts[kNoCrossing], 0);
+    EXPECT_EQ(model.records.size(), 0);
+  }
+}
+
 // A load between the crossing and the completion moves the record into the new base, counted back
 // from the sample at which the pulse completes.
 void test_count_back() {
@@ -414,6 +451,7 @@ int main() {
   test_arming();
   test_tail_edge();
   test_window_after_crossing();
+  test_trigger_after_edge();
   test_count_back();
   if (failures) {
     std::printf("model self-test: %d failures\n", failures);

@@ -130,7 +130,7 @@ class ChannelModel {
         } else {
           const int64_t tail_from = std::max(gate_end, start_ + 4);
           const bool tail = n > tail_from && !armed_ && sn - low_ >= cfg.threshold;
-          if (fire || tail || (edge && age > 2)) {
+          if ((fire || tail || edge) && age > 2) {
             flag_ = true;
             complete(n, cfg);
             const int64_t after_crossing = last_crossing_ < 0 ? n - 3 : last_crossing_ + 1;

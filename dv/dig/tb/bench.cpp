@@ -200,7 +200,7 @@ void Bench::apply(const Event& event, uint64_t raw) {
       // every rise of ENABLE starts a new reference on the link
       if ((v & FC_DIG_CONTROL_ENABLE_MASK) && !s.enable) {
         carry_late_floor();
-        h.checker.restart();
+        h.checker.new_reference();
         link_time_valid_ = false;
       }
       s.enable = v & FC_DIG_CONTROL_ENABLE_MASK;

@@ -8,6 +8,17 @@ void LinkChecker::restart() {
   reference_ = false;
   seen_heartbeat_ = false;
   holding_ = false;
+  held_across_rise_ = false;
+  cycles_since_ = 0;
+  not_ready_since_ = 0;
+}
+
+void LinkChecker::new_reference() {
+  if (!holding_) {
+    restart();
+    return;
+  }
+  held_across_rise_ = true;
   cycles_since_ = 0;
   not_ready_since_ = 0;
 }
@@ -51,6 +62,8 @@ void LinkChecker::cycle(uint64_t cycle, bool valid, bool ready, uint64_t data) {
 
 void LinkChecker::check_beat(uint64_t cycle, uint64_t data) {
   beats++;
+  bool old_reference = held_across_rise_;
+  held_across_rise_ = false;
   unsigned kind = beat::kind(data);
   if (kind >= beat::kReserved2) violation(cycle, data, "reserved beat kind");
 
@@ -78,6 +91,7 @@ void LinkChecker::check_beat(uint64_t cycle, uint64_t data) {
     last_heartbeat_time_ = time;
     heartbeats++;
     log.push_back(LinkRecord{cycle, data, true, time});
+    if (old_reference) restart();
     return;
   }
 
@@ -89,6 +103,7 @@ void LinkChecker::check_beat(uint64_t cycle, uint64_t data) {
   last_time_ = (last_time_ + static_cast<uint64_t>(step)) & beat::kTimeMask;
   singles++;
   log.push_back(LinkRecord{cycle, data, false, last_time_});
+  if (old_reference) restart();
 }
 
 void LinkChecker::finish(uint64_t cycle) {

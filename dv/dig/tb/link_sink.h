@@ -19,7 +19,12 @@ struct LinkRecord {
 class LinkChecker {
  public:
   void restart();
+  // A rise of ENABLE starts a new reference. A beat presented before it and still held by a low
+  // tready cannot be withdrawn, so it may still be taken first under the old reference.
+  void new_reference();
   void cycle(uint64_t cycle, bool valid, bool ready, uint64_t data);
+  bool holding() const { return holding_; }
+  uint64_t held_data() const { return held_data_; }
   void finish(uint64_t cycle);
 
   // cycles between heartbeats that the digitizer schedules
@@ -48,6 +53,7 @@ class LinkChecker {
   uint64_t not_ready_since_ = 0;
   bool holding_ = false;
   uint64_t held_data_ = 0;
+  bool held_across_rise_ = false;
 };
 
 // ready patterns of the receiving side

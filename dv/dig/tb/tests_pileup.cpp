@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <cmath>
 #include <cstdio>
 #include <random>
 
@@ -293,6 +294,63 @@ std::string test_channel_extremes(const TestArgs& args) {
   return summary;
 }
 
+// The first pulse re-arms on its tail, which ends from about 60 so that the differentiator leaves
+// a deep valley. The second pulse's first sample of 56 then makes a pile-up edge below the
+// threshold, which starts a pulse at t by rule 4, and its trigger follows at t + k for k of 1, 2
+// and 3. Only the trigger at t + 3 starts a third pulse. No window of one sample holds a
+// crossing, so every pulse ends as a pile-up loss.
+std::string test_pileup_edge_trigger(const TestArgs& args) {
+  Bench bench(args.seed);
+  dig::Settings settings;
+  settings.cfd_delay = 8;
+  settings.cfd_fraction = 11;
+  settings.pileup_delay = 2;
+  settings.gate = 1;
+  settings.pre = 0;
+  settings.inspect = 127;
+  settings.hysteresis = 55;
+  settings.rearm_hold = 2;
+  settings.pileup_threshold = 84;
+  const int channels = std::min(kChannels, 8);
+  bench.start(settings, channels);
+
+  const int rounds = 6;
+  const uint64_t origin = bench.h.cycle + 40;
+  std::vector<uint64_t> pulses(channels, 0);
+  for (int round = 0; round < rounds; round++) {
+    for (int channel = 0; channel < channels; channel++) {
+      const unsigned late = 1 + static_cast<unsigned>(round + channel) % 3;
+      const double first = 800 + 300 * static_cast<double>((round + channel + args.seed) % 5);
+      const double second = 600 + 400 * static_cast<double>((round + 2 * channel + args.seed) % 4);
+
+      std::vector<int> signal;
+      for (double part : {0.3, 0.7}) signal.push_back(static_cast<int>(part * first));
+      for (int j = 0; std::lround(first * std::exp(-j / 10.0)) > 57; j++)
+        signal.push_back(static_cast<int>(std::lround(first * std::exp(-j / 10.0))));
+      signal.insert(signal.end(), 3, 0);
+      const std::vector<int> start = {56, 60, 63};
+      signal.insert(signal.end(), start.begin(), start.begin() + late);
+      for (double part : {0.4, 0.8}) signal.push_back(static_cast<int>(part * second));
+      for (int j = 0; std::lround(second * std::exp(-j / 10.0)) > 0; j++)
+        signal.push_back(static_cast<int>(std::lround(second * std::exp(-j / 10.0))));
+      place(bench, channel, origin + round * 300 + channel * 5, signal);
+      pulses[channel] += late < 3 ? 2 : 3;
+    }
+  }
+  bench.run(rounds * 300 + 100);
+  std::string summary = bench.finish();
+
+  for (int channel = 0; channel < channels; channel++) {
+    const dig::ChannelCounts& counts = bench.counts.channel[channel];
+    if (counts[dig::kTriggers] != pulses[channel] || counts[dig::kPileupLoss] != pulses[channel])
+      fail("channel " + std::to_string(channel) + " counted " +
+           std::to_string(counts[dig::kTriggers]) + " triggers and " +
+           std::to_string(counts[dig::kPileupLoss]) + " pile-up losses, " +
+           std::to_string(pulses[channel]) + " of each are due");
+  }
+  return summary;
+}
+
 TestRegistration pileup_pairs("pileup_pairs", test_pileup_pairs);
 TestRegistration channel_extremes("channel_extremes", test_channel_extremes);
 TestRegistration pileup_pairs_reject("pileup_pairs_reject", test_pileup_pairs_reject);
@@ -300,5 +358,6 @@ TestRegistration pileup_rows("pileup_rows", test_pileup_rows);
 TestRegistration cfd_zero("cfd_zero", test_cfd_zero);
 TestRegistration channel_errors("channel_errors", test_channel_errors);
 TestRegistration pileup_no_crossing("pileup_no_crossing", test_pileup_no_crossing);
+TestRegistration pileup_edge_trigger("pileup_edge_trigger", test_pileup_edge_trigger);
 
 }  // namespace

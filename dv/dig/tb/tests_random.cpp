@@ -22,7 +22,7 @@ dig::Settings random_settings(std::mt19937_64& rng) {
   settings.pileup_reject = rng() % 4 == 0;
   settings.energy_shift = rng() % 6;
   settings.baseline_shift = rng() % 3 == 0 ? 0 : 1 + rng() % 5;
-  settings.heartbeat_interval = 1 + rng() % 12;
+  settings.heartbeat_interval = 2 + rng() % 11;
   settings.time_offset = static_cast<int32_t>(rng() % 40000) - 20000;
   return settings;
 }

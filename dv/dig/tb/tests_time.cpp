@@ -139,8 +139,9 @@ std::string test_settings_refused(const TestArgs& args) {
   bench.settle();
   bench.set_enable(false);
   const Refusal range[] = {
-      {FC_DIG_HEARTBEAT, 0, "HEARTBEAT 0"},       {FC_DIG_HEARTBEAT, 13, "HEARTBEAT 13"},
-      {FC_DIG_HEARTBEAT, 15, "HEARTBEAT 15"},     {FC_DIG_CFD, 0x180, "CFD D 0"},
+      {FC_DIG_HEARTBEAT, 0, "HEARTBEAT 0"},       {FC_DIG_HEARTBEAT, 1, "HEARTBEAT 1"},
+      {FC_DIG_HEARTBEAT, 13, "HEARTBEAT 13"},     {FC_DIG_HEARTBEAT, 15, "HEARTBEAT 15"},
+      {FC_DIG_CFD, 0x180, "CFD D 0"},
       {FC_DIG_CFD, 0x189, "CFD D 9"},             {FC_DIG_CFD, 0x102, "CFD F 0"},
       {FC_DIG_CFD, 0x082, "CFD E 0"},             {FC_DIG_CFD, 0x382, "CFD E 3"},
       {FC_DIG_PULSE, 0x400202, "PULSE PRE = GATE"}, {FC_DIG_PULSE, 0x100220, "PULSE GATE > INSPECT"},

@@ -428,8 +428,9 @@ Detector-module digitizer
 The plan of the digitizer was reviewed in the same way before its design began. Rows from DG9 on
 come from the review of the changed plan, which is the specification in :doc:`dig_interface`,
 :doc:`dig_processing` and :doc:`dig_order`. Rows DG20 to DG22 come from the measurements that chose
-the reworked pile-up rule, and rows from DG23 on from the review of that rule, of the single
-channel module and of the FIFO term of the cascade's late floor. Tests are named as in
+the reworked pile-up rule, and rows DG23 to DG27 from the review of that rule, of the single
+channel module and of the FIFO term of the cascade's late floor. Rows DG28 to DG30 are faults seen
+at the ports of the finished block, and rows from DG31 on come from the review of their fixes. Tests are named as in
 ``dv/tests/cases/dig/`` or by their unit testbench.
 
 .. list-table::
@@ -684,3 +685,78 @@ channel module and of the FIFO term of the cascade's late floor. Tests are named
        records of a channel are then in strict time order, and the sentence on records out of
        order is dropped.
      - ``pileup_shared_crossing``, model self-test
+   * - DG28
+     - A ``HEARTBEAT`` of 1 stops every single. With four channels making isolated pulses about 300
+       cycles apart and the link always ready, a heartbeat falls due in every cycle and goes ahead
+       of every buffered single, so over 1,900 cycles the link sent 1,957 heartbeats and none of
+       the 20 singles, and no loss was counted.
+     - serious
+     - ``HEARTBEAT`` takes 2 to 12, and a write of 1 is refused like 0 and 13.
+     - ``heartbeat_shortest``, ``settings_refused``
+   * - DG29
+     - A single of the previous run goes ahead of the first heartbeat after a rise of ``ENABLE``.
+       Singles wait behind a stalled link while ``ENABLE`` is cleared, the link becomes ready, and
+       0 to 7 cycles later a write that sets ``ENABLE`` completes in cycle w. With ``ENABLE`` still
+       low in cycle w the link loaded an old single, which was presented in w + 1 and dropped by a
+       restarted Fuchu-CDU link for having no reference. The new heartbeat followed in w + 2.
+     - serious
+     - The link loads no beat in the cycle in which a write that sets ``ENABLE`` completes. A beat
+       presented before the rise cannot be withdrawn and is still sent first.
+     - ``enable_while_draining``
+   * - DG30
+     - Rule 4 let a trigger in the two samples after a pulse's start begin another pulse. With
+       ``GATE`` 1, ``PRE`` 0, D 8, F 11, E 2, ``HYSTERESIS`` 55, ``REARM_HOLD`` 2 and ``PILEUP``
+       84, a pulse started by a pile-up edge below the threshold at t and triggering at t + 1 or
+       t + 2 was completed by its own trigger, which counted a second trigger and a pile-up loss
+       and started a third pulse. Rule 3 already ignored such a trigger inside a longer gate.
+     - minor
+     - n - t > 2 applies to the trigger in rule 4 as it does to the edges.
+     - ``pileup_edge_trigger``, channel unit testbench, model self-test
+   * - DG31
+     - A rise of ``ENABLE`` without a restart of the receiving link gives it a forward jump. The
+       last beat is at X and ``ENABLE`` is set again 100 cycles after it was cleared. The first
+       heartbeat takes the floor, about X + 25,600, and a Fuchu-CDU link that was not restarted
+       drops it and every later beat as forward jumps until its reference is cleared, so the
+       singles of the new run up to about w + 194 are lost. The fix of DG29 adds a second case: a
+       single 20,000 LSB above X whose bridging heartbeat would have been loaded in cycle w now
+       follows an unlimited first heartbeat.
+     - serious
+     - The receiving link is restarted before every rise of ``ENABLE``, once the beats of the
+       previous run have been accepted, as *Digitizer interface*, sections Link output and
+       Software sequence, now require.
+     - ``enable_while_draining``
+   * - DG32
+     - At ``HEARTBEAT`` 2 a link that is ready only in the cycles in which heartbeats fall due
+       carries only heartbeats. Each heartbeat is accepted in the cycle in which the next one falls
+       due, so the next is presented at once, no single leaves, and the queues overflow. The same
+       holds at any interval for a link ready only in its due cycles.
+     - major
+     - None. A due heartbeat goes ahead of every single by design, and a link that accepts one beat
+       per interval has room for nothing else. Random back-pressure of 50 % still carries singles.
+       The README lists it.
+     - none
+   * - DG33
+     - No register shows that the link is quiet, while the software sequence waits for it before a
+       time load, a ``TIME_OFFSET`` write and a new rise of ``ENABLE``. A single held by a stalled
+       link across a fixed wait becomes the first beat at a restarted link, which drops it, while
+       the digitizer counts it as sent.
+     - major
+     - None in the digitizer. Software waits until the receiving link's counters stop. The README
+       lists the missing status bit.
+     - none
+   * - DG34
+     - The latency bound missed the cycle that the fix of DG29 leaves empty. A single of the
+       previous run due at its bound in w + 1 is presented in w + 3, one cycle past the bound with
+       the heartbeat ahead of it counted.
+     - minor
+     - The cycle in which a write that sets ``ENABLE`` completes is added to the bound.
+     - ``enable_rise_latency``
+   * - DG35
+     - A write that sets ``CASCADE_ENABLE`` while ``ENABLE`` stays set holds the heartbeats. The
+       floor is unknown until the cascade's term has started, so with a live upstream at
+       ``HEARTBEAT`` 12 two heartbeats leave 17 cycles (68 ns) apart, and with a silent one
+       ``CASCADE_SKEW`` apart.
+     - minor
+     - *Digitizer interface*, section Link output, states the exception, and the software sequence
+       sets both bits in one write.
+     - ``cascade_enable_running``

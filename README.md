@@ -298,6 +298,16 @@ digitizer. Those runs do not fail `make test`, and every other run of the same t
   the unbuffered net from `stage_cycle_q` in `fc_dig` to 374 pins in the channels, which no layout
   has yet buffered.
 - The digitizer's gate-level runs are at 8 channels only.
+- At `HEARTBEAT` 2, a link that is ready only in the cycles in which heartbeats fall due carries
+  only heartbeats, and the digitizer's queues overflow (review row DG32). A due heartbeat goes
+  ahead of every single, so this holds at any interval for a link ready only in its due cycles.
+- No digitizer register shows that its link is quiet (review row DG33). Software that ends a run
+  waits until the receiving link's counters stop before it restarts that link, loads a time or sets
+  `ENABLE` again.
+- A write that sets `CASCADE_ENABLE` while `ENABLE` stays set holds the digitizer's heartbeats until
+  the cascade's term has started: 17 cycles (68 ns) with a live upstream at `HEARTBEAT` 12, and
+  `CASCADE_SKEW` with a silent one (review row DG35). The software sequence sets both bits in one
+  write.
 - `make ci` takes 10,113 CPU seconds for both blocks, against 9,000 (missed). From a clean clone
   with an empty HOME and compiler cache on 8 cores, with nothing else of note running, it took 24
   min 13 s: tests 4,406, mutants 4,243, formal 1,260, lint and elab 178, coverage reports 19. That

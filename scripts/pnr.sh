@@ -54,7 +54,13 @@ for block in $blocks; do
   if [ "$block" = dig ]; then list=("${dig_runs[@]}"); else list=("${runs[@]}"); fi
   listed+=("${list[@]/#/$block:}")
 done
-selected=${PNR_RUNS:-$(printf '%s\n' "${listed[@]}" | cut -d: -f2)}
+
+# names may be separated by spaces, and a name that is not listed fails rather than selecting nothing
+names=$(printf '%s\n' "${listed[@]}" | cut -d: -f2)
+selected=$(tr -s ' \t' '\n\n' <<<"${PNR_RUNS:-$names}" | sed '/^$/d')
+for name in $selected; do
+  grep -qx "$name" <<<"$names" || { echo "pnr: no run $name in $blocks"; exit 1; }
+done
 
 status=0
 for run in "${listed[@]}"; do

@@ -58,8 +58,12 @@ A run is named by its test and seed, with the configuration appended outside the
 (``stress_mix_6``, ``epoch_switch_1_nohist``). The digitizer's runs carry the prefix ``dig:``
 (``dig:pileup_pairs_3_ch8``), and the model self-test, unit testbenches and system test are named
 ``model_selftest``, ``unit_<name>`` and ``system``. A known failure is a run named in backquotes at
-the head of an entry of the known-issues list (*Fuchu-CDU*, section Known issues). Every other run
-of the same test must pass, and a listed run that passes is reported so that its entry can go.
+the head of an entry of the known-issues list (*Fuchu-CDU*, section Known issues). A top-level test
+that has passed every other check and misses a target prints ``MISS`` in place of ``FAIL`` and
+exits with code 3. A known failure is excused on that verdict only, or, for a unit testbench, which
+has no such verdict, on the failure message that its entry gives. Any other failure of a known
+failure's run fails ``make test``. Every other run of the same test must pass, and a listed run
+that passes is reported so that its entry can go.
 
 Blocks
 ------

@@ -9,16 +9,37 @@ mkdir -p "$results"
 rm -rf "${results:?}"/*
 
 # Known failures are the runs named in backquotes at the head of a known-issues entry, as
-# `stress_mix_6` or `dig:pileup_pairs_3_ch8`. Every other run of the same test must pass.
-known=$(sed -n '/^## Known issues/,/^## [^K]/p' README.md | grep -oE '^- (`[^`]+`(, | and )?)+' |
-  grep -oE '`[^`]+`' | tr -d '`' || true)
+# `stress_mix_6` or `dig:pileup_pairs_3_ch8`. Such a run is excused only on a MISS verdict, or
+# when its log holds the message that its entry gives after "fails with" in backquotes.
+issues=$(sed -n '/^## Known issues/,/^## [^K]/p' README.md | awk '
+  /^- / { if (entry != "") print entry; entry = $0; next }
+  /^  / && entry != "" { sub(/^ +/, " "); entry = entry $0; next }
+  { if (entry != "") print entry; entry = "" }
+  END { if (entry != "") print entry }')
+known=""
+messages=""
+while IFS= read -r entry; do
+  names=$(grep -oE '^- (`[^`]+`(, | and )?)+' <<<"$entry" | grep -oE '`[^`]+`' | tr -d '`' || true)
+  [ -n "$names" ] || continue
+  known+="$names"$'\n'
+  message=$(grep -oE 'fails with `[^`]+`' <<<"$entry" | head -1 | sed 's/^fails with `//; s/`$//' || true)
+  [ -n "$message" ] || continue
+  for name in $names; do
+    messages+="$name"$'\t'"$message"$'\n'
+  done
+done <<<"$issues"
 
-# every run and build leaves its CPU seconds (user and system) in a .cpu file beside its log
+# Every run and build leaves its CPU seconds (user and system) in a .cpu file beside its log. A
+# testbench gives a MISS verdict (exit code 3) for a missed target once every other check passed.
 run_one() {
-  local name=$1 TIMEFORMAT="%U %S"
+  local name=$1 TIMEFORMAT="%U %S" code
   shift
-  if { time "$@" >"$results/$name.log" 2>&1; } 2>"$results/$name.cpu"; then
+  { time "$@" >"$results/$name.log" 2>&1; } 2>"$results/$name.cpu"
+  code=$?
+  if [ $code -eq 0 ]; then
     echo PASS >"$results/$name.status"
+  elif [ $code -eq 3 ] && grep -q '^MISS ' "$results/$name.log"; then
+    echo MISS >"$results/$name.status"
   else
     echo FAIL >"$results/$name.status"
   fi
@@ -209,29 +230,41 @@ while [ ${#pending[@]} -gt 0 ]; do
 done | xargs -r -P "$jobs" -L 1 bash -c '[ -z "$4" ] || export FC_COVERAGE_DIR="$4"; run_one "$0" "$1" "$2" "$3"'
 wait
 
+excused() {
+  local message
+  [ "$2" = MISS ] && return 0
+  message=$(awk -F '\t' -v name="$1" '$1 == name { print $2; exit }' <<<"$messages")
+  [ -n "$message" ] && grep -qF -- "$message" "$results/$1.log"
+}
+
 passed=0
 failed=0
 unexpected=0
 for status in "$results"/*.status; do
   [ -e "$status" ] || continue
   name=$(basename "$status" .status)
-  if [ "$(cat "$status")" = PASS ]; then
+  verdict=$(cat "$status")
+  if [ "$verdict" = PASS ]; then
     passed=$((passed + 1))
     if grep -qxF "$name" <<<"$known"; then
       echo "PASS $name (listed as a known issue)"
     else
       echo "PASS $name"
     fi
-  else
-    failed=$((failed + 1))
-    if grep -qxF "$name" <<<"$known"; then
-      echo "FAIL $name (known issue)"
-    else
-      unexpected=$((unexpected + 1))
-      echo "FAIL $name"
-      tail -5 "$results/$name.log" 2>/dev/null | sed 's/^/    /'
-    fi
+    continue
   fi
+
+  failed=$((failed + 1))
+  if ! grep -qxF "$name" <<<"$known"; then
+    echo "$verdict $name"
+  elif excused "$name" "$verdict"; then
+    echo "$verdict $name (known issue)"
+    continue
+  else
+    echo "$verdict $name (listed as a known issue, but not for this failure)"
+  fi
+  unexpected=$((unexpected + 1))
+  tail -5 "$results/$name.log" 2>/dev/null | sed 's/^/    /'
 done
 echo "$passed passed, $failed failed"
 

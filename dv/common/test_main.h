@@ -10,8 +10,11 @@
 #include <map>
 #include <string>
 
-// Runs the test named by +test= with the seed of +seed= and prints its one PASS or FAIL line.
-// A block's own plusargs go to option, which returns an error for a value it refuses.
+#include "testbench.h"
+
+// Runs the test named by +test= with the seed of +seed= and prints its one PASS, MISS or FAIL
+// line. MISS (exit code 3) is a missed target with every other check passed. A block's own
+// plusargs go to option, which returns an error for a value it refuses.
 template <typename Args, typename Body>
 int run_test_main(int argc, char** argv, const std::map<std::string, Body>& tests,
                   const std::function<std::string(const char*, Args&)>& option = nullptr) {
@@ -44,6 +47,9 @@ int run_test_main(int argc, char** argv, const std::map<std::string, Body>& test
     if (!summary.empty()) std::fprintf(stderr, "%s: %s\n", name.c_str(), summary.c_str());
     std::printf("PASS %s %llu\n", name.c_str(), seed);
     return 0;
+  } catch (const TargetMissed& miss) {
+    std::printf("MISS %s %llu: %s\n", name.c_str(), seed, miss.what());
+    return 3;
   } catch (const std::exception& error) {
     std::printf("FAIL %s %llu: %s\n", name.c_str(), seed, error.what());
     return 1;

@@ -4,6 +4,8 @@
 
 void fail(const std::string& reason) { throw TestFailure(reason); }
 
+void miss_target(const std::string& reason) { throw TargetMissed(reason); }
+
 std::string rtl_stop_location;
 
 double sc_time_stamp() { return 0; }

@@ -1225,8 +1225,8 @@ std::string test_hist_worst_latency(const TestArgs& args) {
                                beat.count, beat.max_ns, beat.mean_ns, response.max_ns,
                                response.mean_ns);
   // the bound of the count latency derived for this case is above the target
-  if (beat.max_ns > 2777.0) fail("count latency over the derived bound of 2777 ns:" + figures);
-  if (beat.max_ns > 2500.0) fail("count latency over the 2500 ns target:" + figures);
+  if (beat.max_ns > 2808.0) fail("count latency over the derived bound of 2808 ns:" + figures);
+  if (beat.max_ns > 2500.0) miss_target("count latency over the 2500 ns target:" + figures);
   return bench.summary + figures;
 }
 

@@ -811,7 +811,7 @@ std::string pileup_test(const TestArgs& args, unsigned delay) {
   figure(text);
   require_counters(counts);
   if (unexpected || !unmatched.empty() || !differences.empty()) fail("link singles or counters differ from the model");
-  if (!pass) fail("pile-up flagging target missed");
+  if (!pass) miss_target(format("pile-up flagging target missed, lowest %.2f%%, isolated flagged %.2f%%", lowest, isolated));
   return text;
 }
 

@@ -238,25 +238,32 @@ from the samples driven.
 Each entry is a failing test, a missed target, a weakness or a feature not yet built, with its
 reason. An entry for a failing test begins with its failing runs in backquotes, each named by test
 and seed, with the configuration after them outside the default one and `dig:` before a run of the
-digitizer. Those runs do not fail `make test`, and every other run of the same test does.
+digitizer. A listed run does not fail `make test` when it ends on the verdict MISS, which a
+top-level test gives for a missed target once every other check has passed, or, for a unit
+testbench run, when its log holds the message that its entry gives after "fails with". Any other
+failure of a listed run fails `make test`, as does a failure of any run that is not listed.
 
-- `hist_worst_latency_1`, `hist_worst_latency_2`: the histogram count latency target is missed.
-  The merge wait (S + 64 ns) and one 300 ns memory latency leave about 84 ns for the rest of the
-  path, and an increment queued behind 24 fill returns takes longer. The bound derived in
-  `doc/hist.rst` is 2808 ns for an isolated event, and more for take-all groups (3325 ns for a
-  group of 8 singles, 4904 ns for 16).
+- `hist_worst_latency_1`, `hist_worst_latency_2`: the histogram count latency target is missed,
+  with 2577 and 2581 ns to the write beat against 2.5 us. The merge wait (S + 64 ns) and one 300 ns
+  memory latency leave about 84 ns for the rest of the path, and an increment queued behind 24 fill
+  returns takes longer. The bound derived in *Histogrammer*, section Count latency, is 2808 ns for
+  an isolated event, and more for take-all groups (3325 ns for a group of 8 singles, 4904 ns for
+  16). A count later than 2808 ns fails the run.
 - `unit_hist_latency`: the histogram unit testbench's check of the same worst case against 2.5 us
-  (2624 to 2629 ns).
+  (2624 to 2629 ns), which fails with `upstream part plus count latency above 2.5 us`. Its other
+  checks are those of `latency_bound` in `unit_hist`, on the same seeds.
 - `dig:targets_pileup_d1_1_ch8`, `dig:targets_pileup_d2_1_ch8`, `dig:targets_pileup_d3_1_ch8`, `dig:targets_pileup_d4_1_ch8`, `dig:targets_pileup_d5_1_ch8`, `dig:targets_pileup_d6_1_ch8`, `dig:targets_pileup_d7_1_ch8`, `dig:targets_pileup_d8_1_ch8`:
   the digitizer's pile-up flagging target is missed for a second pulse at twice the threshold.
   With the recommended settings (E 2, `PILEUP` 256, `SHAPE` 206 and 1000, `REARM_HOLD` 3) such
   pairs 16 to 48 ns apart are flagged in 76.1 to 85.1 % of cases, against 99 %. At 4 and 8 times
-  the threshold every separation reaches 99.0 % or more at every D. The RTL equals the model in
-  every run, so the miss is the rule's. Two rules were tried in this form, the edge alone with E
-  of 1 and 2 and the edge with the shape check, and the best is the one shipped. A pulse of twice
-  the threshold adds about 6 % to the gate sum of a 511 keV pulse, while the photoelectron noise
-  spreads the ratio of that sum to the peak from 11.9 to 13.5 (review row DG20), so a threshold
-  that flags 99 % of such pairs would also flag many isolated pulses.
+  the threshold every separation reaches 99.0 % or more at every D. The runs at D of 1 and 2 also
+  flag 1.30 and 1.45 % of their 2,000 isolated pulses, against 1.25 % for the previous rule. Each
+  run fails unless its link singles and counters equal the model's, so the miss is the rule's. Two
+  rules were tried in this form, the edge alone with E of 1 and 2 and the edge with the shape
+  check, and the best is the one shipped. A pulse of twice the threshold adds about 6 % to the gate
+  sum of a 511 keV pulse, while the photoelectron noise spreads the ratio of that sum to the peak
+  from 11.9 to 13.5 (review row DG20), so a threshold that flags 99 % of such pairs would also flag
+  many isolated pulses.
 - At D of 1 and `CFD_ARM` of 256, a pulse below about twice the threshold does not take c down to
   the arming level and is counted as a trigger without a crossing. A lower level lets the baseline
   noise arm the search (2 of 512,000 pulses at 128 in the model).

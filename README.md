@@ -94,7 +94,7 @@ four unit layouts made on the release 1.0 RTL of those units, as the layout tabl
 | counts after an epoch and a frame switch at full rate | equal to the model at 355 to 374 Mcps | no change | `make test` (`switch_340`) |
 | histogram increments against 300 ns memory latency | 40 M/s with no link stall cycle | 40 M/s, no stall | `make test` (`hist_rate`) |
 | histogram count latency, random scans | max 2094 ns at 1 M/s and 40 M/s | 2.5 us | `make test` (`hist_latency`, seeds 1 and 2) |
-| histogram count latency, worst case built from the design | 2581 ns to the write beat (missed), 2808 ns derived bound | 2.5 us | `make test` (`hist_worst_latency`), `doc/hist.rst` |
+| histogram count latency, worst case built from the design | 2581 ns to the write beat (missed), 2808 ns derived bound | 2.5 us | `make test` (`hist_worst_latency`), *Histogrammer*, section Count latency |
 | synthesis, full size, slow corner before placement | 551,354 cells, 310,896 um2, worst setup slack +446 ps and worst hold slack +47.8 ps at 2353 ps | no negative slack | `make synth` |
 | layout of every module, WC and BC corners | 14 clean runs (below) cover 19 of the 34 modules of `fc_cdu` (missed) | every module in a clean layout | `make pnr` |
 | layout of the whole block | not laid out (missed): 196,747 cells at 2 links with the histogrammer and the sorter at their smallest sizes, against about 40,000 that fit in memory | laid out whole at a reduced size | OpenROAD flow synthesis at that size |
@@ -217,7 +217,7 @@ from the samples driven.
 | pile-up flagging at the recommended settings, second pulse at 4 and 8 times the threshold, 16 to 48 ns and `INSPECT` apart | 99.0 to 100 % at every D of 1 to 8 (1,000 pairs a point) | 99 % | `make test` (`targets_pileup_d1` to `d8`) |
 | the same, second pulse at twice the threshold | 76.1 to 85.1 % at 16 to 48 ns (missed), 99.9 to 100 % at `INSPECT` | 99 % | `make test` (`targets_pileup_d1` to `d8`) |
 | the same, 30 to 41 samples apart (a second pulse after the gate on a disarming tail) | 94.7 to 100 % at twice the threshold, 100 % at 4 and 8 times (model) | 99 % | `make pileup-sweep` |
-| isolated pulses of the source spectrum flagged at the recommended settings | 0.80 to 1.45 % in runs of 2,000 pulses, 1.12 % of 8,000 in the model, against 1.25 % for the previous rule | no more than before | `make test` (`targets_pileup_*`), `make pileup-sweep` |
+| isolated pulses of the source spectrum flagged at the recommended settings | 0.80 to 1.45 % in runs of 2,000 pulses (1.30 and 1.45 % at D of 1 and 2, missed in those runs), 1.12 % of 8,000 in the model, against 1.25 % for the previous rule | no more than before | `make test` (`targets_pileup_*`), `make pileup-sweep` |
 | isolated pulses re-triggered on their own tail, `REARM_HOLD` of 3 | 0 of 2,000 flagged, 2,000 triggers (1.04 % flagged with a hold of 0 in the model) | | `make test` (`pileup_tail_retrigger`) |
 | time of noisy pulses against their true time, `CFD_ARM` 256, D of 1 to 8 | 0.15 to 0.80 % of singles more than 1 ns off, none a sample early, worst 2.1 ns (62.5 to 77.2 % more than 1 ns off with `CFD_ARM` 0 in the model) | | `make test` (`targets_timing_noisy`, seeds 1 to 8) |
 | latency from the crossing sample to the link, INSPECT 64 | at most 95 cycles against the bound m + I + 36 = 100 cycles of the interface page | the bound | `make test` (`targets_latency`) |

@@ -142,8 +142,8 @@ restarts the Fuchu-CDU link. The watermarks need about 20 cycles to carry the ne
 pipeline, so the merge floor is unknown in the 32 cycles after the reset release, in cycles k + 1 to
 k + 32 after a ``sync_i`` in cycle k that applies a load, and in cycles w + 1 to w + 32 after a write
 that changes ``TIME_OFFSET`` completes in cycle w. A write of the same ``TIME_OFFSET`` value starts no
-such wait. While the floor is unknown the link sends neither a heartbeat nor a single, so ``ENABLE``
-may be set at any time. A heartbeat already presented is still sent.
+such wait. While the floor is unknown the link presents no heartbeat, and after a rise of ``ENABLE``
+no single either, so ``ENABLE`` may be set at any time. A beat already presented is still sent.
 
 Link output
 -----------
@@ -175,10 +175,15 @@ The link keeps the Fuchu-CDU link contract.
   forward jump.
 * While ``ENABLE`` is set, heartbeats fall due every ``HEARTBEAT`` cycles (at most 12, which is
   48 ns), and while the link is ready consecutive heartbeats leave no more than ``HEARTBEAT`` + 1
-  cycles apart.
-* Every rise of ``ENABLE`` starts a new reference. The first beat after it is a heartbeat, and that
-  heartbeat is neither raised to nor limited by the beats sent before the rise, so it may be below
-  them after a time load or a lowered ``TIME_OFFSET``. The receiving link must then be restarted.
+  cycles apart. A write that sets ``CASCADE_ENABLE`` while ``ENABLE`` stays set is the exception,
+  because the next heartbeat waits for the cascade's term (see Heartbeats), so software sets both
+  bits in one write.
+* Every rise of ``ENABLE`` starts a new reference, and the first new beat after the rise is a
+  heartbeat. A beat presented before the rise that still waits for ``link_tready_i`` cannot be
+  withdrawn and is sent ahead of it. That heartbeat is neither raised to nor limited by the beats
+  presented before the rise, so it may be below them after a time load or a lowered
+  ``TIME_OFFSET``, or 2^14 LSB or more above them after a pause. The receiving link must therefore
+  be restarted before every rise, once the beats of the previous run have been accepted.
 
 ``link_tvalid_o`` is never withdrawn and ``link_tdata_o`` is held while a beat waits for
 ``link_tready_i``.
@@ -192,18 +197,18 @@ heartbeat is presented in the cycle after it falls due, or once the beat present
 accepted, ahead of any buffered single. At most one heartbeat waits, so a heartbeat that falls due
 while another waits is merged with it and nothing is queued behind a stalled link. Because a due
 heartbeat goes first, an interval of a few cycles leaves a link under back-pressure little room for
-singles, and the queues then overflow. Intervals of 8 to 12 cycles are intended, and 1 to 7 are
-accepted for tests.
+singles, and the queues then overflow. Intervals of 8 to 12 cycles are intended, and 2 to 7 are
+accepted for tests. An interval of 1 is refused, because a heartbeat would then fall due in every
+cycle and leave no cycle for a single.
 
 A heartbeat takes its time when it is first presented and holds it while it waits. The time is the
 lowest time the digitizer can still send: the minimum of the oldest single in the 8-entry output
 buffer and the merge floor (see :doc:`dig_processing`, section Merge), raised to the time of the
-last beat sent if it is lower, and limited to that time plus 2^14 - 1, where only beats sent since
-``ENABLE`` last rose count. While the merge floor is unknown, no heartbeat is presented and the due
-heartbeat waits. The floor is unknown in the waits after a reset, a load or a ``TIME_OFFSET`` change
-(see Time), in the cycle in which the cascade input becomes active, and while the cascade's term has
-not started.
-No single is sent after a rise of ``ENABLE`` before its first heartbeat.
+last beat sent if it is lower, and limited to that time plus 2^14 - 1, where only beats first
+presented since ``ENABLE`` last rose count. While the merge floor is unknown, no heartbeat is
+presented and the due heartbeat waits. The floor is unknown in the waits after a reset, a load or a
+``TIME_OFFSET`` change (see Time), in the cycle in which the cascade input becomes active, and while
+the cascade's term has not started.
 
 A bridging heartbeat is placed before any single that is 2^14 LSB or more above the last beat sent.
 It is presented in the single's place, outside the schedule, with the limited time above, and the
@@ -309,7 +314,8 @@ presented when the heartbeat falls due, and 3 cycles from the upstream heartbeat
 Singles that pass through a digitizer from its cascade input take at most 7 of those 16 cycles, so
 the bound covers the singles of every digitizer in the chain. The bound holds while the link is
 ready. Every record that leaves the collect tree ahead of the single, every beat sent ahead of it
-and every cycle with ``link_tready_i`` low adds one cycle.
+and every cycle with ``link_tready_i`` low adds one cycle. So does the cycle in which a write that
+sets ``ENABLE`` completes, because the link loads no beat in it.
 
 With the largest ``INSPECT`` of 127 a chain of 16 digitizers presents every single within 403
 cycles (1.612 us) of its crossing sample. The upstream term of the k-th digitizer then trails module
@@ -393,7 +399,7 @@ value that it would leave.
      - ``HEARTBEAT``
      - RW
      - 12
-     - 3:0 heartbeat interval in cycles, 1 to 12. Other values are refused.
+     - 3:0 heartbeat interval in cycles, 2 to 12. Other values are refused.
    * - 0x040
      - ``CFD``
      - RW
@@ -521,7 +527,10 @@ by sample. A ``CRYSTAL`` or ``FINE`` write that completes in cycle w is seen by 
 that reaches the crystal map or the table in cycle w + 1 or later. Software that needs a clean cut
 writes them while no pulse is in flight. A write to ``CONTROL`` or ``CASCADE_SKEW`` changes the
 cascade input and the link from cycle w + 1, so a cascade beat accepted in cycle w is handled under
-the old state. A write to ``HEARTBEAT`` applies from the next due cycle after cycle w.
+the old state. When a ``CONTROL`` write sets ``ENABLE`` while it is clear, the link loads no beat in
+cycle w. No beat is then first presented in cycle w + 1, and the heartbeat of the new reference is
+presented in cycle w + 2 at the earliest. A write to ``HEARTBEAT`` applies from the next due cycle
+after cycle w.
 
 A channel's samples are processed whether or not the channel or the digitizer is enabled, so that its
 baseline, delay lines and re-arm state follow the signal. A channel makes pulses only while both
@@ -615,5 +624,6 @@ Software sequence
 After reset, software writes the global settings, loads the fine-time table (see
 :doc:`dig_processing`, section Fine-time table), sets each channel's threshold, baseline, crystal
 index and enable, and arms a time load. After the common ``sync_i`` it sets ``ENABLE``, and
-``CASCADE_ENABLE`` on every digitizer that has an upstream neighbour. To end a run it clears
-``ENABLE`` and waits for the link to go quiet.
+``CASCADE_ENABLE`` on every digitizer that has an upstream neighbour, in the same write. To end a
+run it clears ``ENABLE`` and waits for the link to go quiet. Before it sets ``ENABLE`` again it
+restarts the receiving link.

@@ -257,6 +257,14 @@ digitizer. Those runs do not fail `make test`, and every other run of the same t
   the threshold adds about 6 % to the gate sum of a 511 keV pulse, while the photoelectron noise
   spreads the ratio of that sum to the peak from 11.9 to 13.5 (review row DG20), so a threshold
   that flags 99 % of such pairs would also flag many isolated pulses.
+- `dig:cascade_enable_running_1_ch8`, `dig:cascade_enable_running_2_ch8`: a write that sets
+  `CASCADE_ENABLE` while `ENABLE` stays set, and that completes in the cycle in which a heartbeat
+  falls due, lets that heartbeat leave in the next cycle. The cascade input becomes active in that
+  cycle, so the merge floor is unknown and the heartbeat must wait for the cascade's term. The
+  assertion `no_heartbeat_in_floor_hold` of `fc_dig` fails there. In a build without assertions
+  the early heartbeat carries the local floor. With a silent upstream the next heartbeat then
+  follows 44 cycles later, and with upstream singles 50 cycles behind module time one of them was
+  dropped as late. The same write at the 11 other phases of the heartbeat schedule passes.
 - At D of 1 and `CFD_ARM` of 256, a pulse below about twice the threshold does not take c down to
   the arming level and is counted as a trigger without a crossing. A lower level lets the baseline
   noise arm the search (2 of 512,000 pulses at 128 in the model).

@@ -754,9 +754,12 @@ at the ports of the finished block, and rows from DG31 on come from the review o
    * - DG35
      - A write that sets ``CASCADE_ENABLE`` while ``ENABLE`` stays set holds the heartbeats. The
        floor is unknown until the cascade's term has started, so with a live upstream at
-       ``HEARTBEAT`` 12 two heartbeats leave 17 cycles (68 ns) apart, and with a silent one
-       ``CASCADE_SKEW`` apart.
-     - minor
-     - *Digitizer interface*, section Link output, states the exception, and the software sequence
-       sets both bits in one write.
+       ``HEARTBEAT`` 12 two heartbeats leave up to 24 cycles (96 ns) apart, and with a silent one
+       ``CASCADE_SKEW`` plus 16 cycles. The test written for this row also found that a heartbeat
+       falling due in the cycle of the write was loaded with the local floor alone and presented in
+       the first cycle of the new input, so upstream singles below it were dropped as late.
+     - serious
+     - The link loads no heartbeat in the cycle in which a write that makes the cascade input
+       active completes. *Digitizer interface*, section Link output, states the exception to the
+       spacing, and the software sequence sets both bits in one write.
      - ``cascade_enable_running``

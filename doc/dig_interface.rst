@@ -529,7 +529,8 @@ writes them while no pulse is in flight. A write to ``CONTROL`` or ``CASCADE_SKE
 cascade input and the link from cycle w + 1, so a cascade beat accepted in cycle w is handled under
 the old state. When a ``CONTROL`` write sets ``ENABLE`` while it is clear, the link loads no beat in
 cycle w. No beat is then first presented in cycle w + 1, and the heartbeat of the new reference is
-presented in cycle w + 2 at the earliest. A write to ``HEARTBEAT`` applies from the next due cycle
+presented in cycle w + 2 at the earliest. A write that makes the cascade input active likewise loads
+no heartbeat in cycle w, because its time would leave out the upstream side. A write to ``HEARTBEAT`` applies from the next due cycle
 after cycle w.
 
 A channel's samples are processed whether or not the channel or the digitizer is enabled, so that its

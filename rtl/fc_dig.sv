@@ -52,6 +52,7 @@ module fc_dig
   // settings and time
   dig_cfg_t                       cfg;
   logic                           enable_rising;
+  logic                           cascade_rising;
   chan_cfg_t      [ Channels-1:0] chan_cfg;
   local_crystal_t [ Channels-1:0] crystal_map;
   time_load_t                     time_load;
@@ -253,9 +254,11 @@ module fc_dig
 
   assign floor_hold = offset_changed || settle_q != '0;
 
+  // A heartbeat loaded as a write activates the cascade input would be presented in the first cycle
+  // of the new input with a floor that leaves out the upstream side, so the link takes none then.
   always_comb begin
     link_floor = merged_floor;
-    if (floor_hold) begin
+    if (floor_hold || cascade_rising) begin
       link_floor.valid = 1'b0;
     end
   end
@@ -295,6 +298,7 @@ module fc_dig
       .apb_pslverr_o    (apb_pslverr_o),
       .cfg_o            (cfg),
       .enable_rising_o  (enable_rising),
+      .cascade_rising_o (cascade_rising),
       .chan_cfg_o       (chan_cfg),
       .crystal_map_o    (crystal_map),
       .time_load_o      (time_load),
@@ -316,10 +320,17 @@ module fc_dig
   assign casc_tready_o = casc_ready && rst_n;
   assign link_tvalid_o = link_valid && rst_n;
 
+  // checks
+  logic floor_unknown;
+  logic heartbeat_presented;
+  logic beat_held;
+
+  assign floor_unknown = floor_hold || !merged_floor.valid;
+  assign heartbeat_presented = link_valid && link_tdata_o[BeatW-1-:2] == BeatHeartbeat;
+  assign beat_held = link_valid && !link_tready_i;
+
   `FC_ASSERT_HANDSHAKE(link, link_tvalid_o, link_tready_i, link_tdata_o)
-  `FC_ASSERT(no_heartbeat_in_floor_hold,
-             !link_floor.valid && link_valid && link_tdata_o[BeatW-1-:2] == BeatHeartbeat |-> $past
-             (link_valid && !link_tready_i))
+  `FC_ASSERT(no_heartbeat_in_floor_hold, floor_unknown && heartbeat_presented |-> $past(beat_held))
   `FC_COVER(cov_time_step_hold, settle_q != '0 && cfg.enable)
 
 `ifndef SYNTHESIS

@@ -28,6 +28,7 @@ module fc_dig_csr
     // settings
     output dig_cfg_t                      cfg_o,
     output logic                          enable_rising_o,
+    output logic                          cascade_rising_o,
     output chan_cfg_t      [Channels-1:0] chan_cfg_o,
     output local_crystal_t [Channels-1:0] crystal_map_o,
 
@@ -601,8 +602,12 @@ module fc_dig_csr
       .irq_o   (irq_o)
   );
 
-  // the link must load nothing in the cycle before ENABLE rises
-  assign enable_rising_o = writes(RegControl) && written_q[0] && !enable_q;
+  // writes that restart the link or start the cascade input
+  logic control_write;
+
+  assign control_write = writes(RegControl);
+  assign enable_rising_o = control_write && written_q[0] && !enable_q;
+  assign cascade_rising_o = control_write && (&written_q[1:0]) && !(enable_q && cascade_enable_q);
 
   // settings out
   always_comb begin

@@ -763,3 +763,23 @@ at the ports of the finished block, and rows from DG31 on come from the review o
        active completes. *Digitizer interface*, section Link output, states the exception to the
        spacing, and the software sequence sets both bits in one write.
      - ``cascade_enable_running``
+   * - DG36
+     - The fix of DG35 covers only the heartbeat loaded in the cycle of the write. A heartbeat at h
+       presented in cycle w, before the input is active in w + 1, still sets L, so an upstream
+       single at h - 3,000 accepted in w + 5 is dropped as late, as it is below a beat already sent.
+       A local single released in w - 1 or w does the same through the term of the last single
+       released.
+     - serious
+     - None in the RTL. The drop is the late rule of the cascade input, which the section Cascade
+       input now states for an input made active while ``ENABLE`` stays set, and the software
+       sequence sets both bits in one write. Refusing such a write would remove the case, and the
+       README lists it.
+     - ``cascade_enable_running`` (upstream within 8 cycles of module time, no late drop)
+   * - DG37
+     - The latency bound leaves out singles held by an input made active while ``ENABLE`` stays
+       set. A local single due at w + 5 waits until the cascade's term has started, about w + 17
+       with a live upstream and w + 502 with a silent one at the reset ``CASCADE_SKEW``.
+     - minor
+     - *Digitizer interface*, section Latency, adds the cycles until the cascade's term has
+       started.
+     - none

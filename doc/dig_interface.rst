@@ -265,7 +265,10 @@ FIFO, the merge output or the link. Otherwise both terms are kept and go on risi
 rise, so an upstream single below one that was still waiting is dropped as late rather than sent
 after it, even once that single has left.
 
-While the upstream digitizer keeps up, L stays below its singles. L can only be predicted exactly
+While the upstream digitizer keeps up, L stays below its singles, provided the input became active
+at a rise of ``ENABLE``. An input made active while ``ENABLE`` stays set meets an L that already
+holds the local beats sent before, so upstream singles below them are dropped as late, which the
+software sequence avoids by setting both bits in one write. L can only be predicted exactly
 from the ports while the output buffer is empty, and tests that aim at the late rule place the
 upstream singles well clear of it.
 
@@ -315,7 +318,8 @@ Singles that pass through a digitizer from its cascade input take at most 7 of t
 the bound covers the singles of every digitizer in the chain. The bound holds while the link is
 ready. Every record that leaves the collect tree ahead of the single, every beat sent ahead of it
 and every cycle with ``link_tready_i`` low adds one cycle. So does the cycle in which a write that
-sets ``ENABLE`` completes, because the link loads no beat in it.
+sets ``ENABLE`` completes, because the link loads no beat in it. A write that makes the cascade input
+active while ``ENABLE`` stays set adds the cycles until the cascade's term has started.
 
 With the largest ``INSPECT`` of 127 a chain of 16 digitizers presents every single within 403
 cycles (1.612 us) of its crossing sample. The upstream term of the k-th digitizer then trails module

@@ -311,10 +311,12 @@ failure of a listed run fails `make test`, as does a failure of any run that is 
 - No digitizer register shows that its link is quiet (review row DG33). Software that ends a run
   waits until the receiving link's counters stop before it restarts that link, loads a time or sets
   `ENABLE` again.
-- A write that sets `CASCADE_ENABLE` while `ENABLE` stays set holds the digitizer's heartbeats until
-  the cascade's term has started: up to 24 cycles (96 ns) apart with a live upstream at `HEARTBEAT`
-  12, and `CASCADE_SKEW` plus 16 cycles with a silent one (`cascade_enable_running`, review row
-  DG35). The software sequence sets both bits in one write.
+- A write that sets `CASCADE_ENABLE` while `ENABLE` stays set is accepted, though the software
+  sequence sets both bits in one write. It holds the digitizer's heartbeats and singles until the
+  cascade's term has started: heartbeats up to 24 cycles (96 ns) apart with a live upstream at
+  `HEARTBEAT` 12, against the 29 that `cascade_enable_running` allows, and `CASCADE_SKEW` plus 16
+  cycles with a silent one. Upstream singles below the local beats sent before the write are dropped
+  as late (review rows DG35 to DG37). Refusing such a write would remove these cases.
 - `make ci` takes 10,113 CPU seconds for both blocks, against 9,000 (missed). From a clean clone
   with an empty HOME and compiler cache on 8 cores, with nothing else of note running, it took 24
   min 13 s: tests 4,406, mutants 4,243, formal 1,260, lint and elab 178, coverage reports 19. That

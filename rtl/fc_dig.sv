@@ -65,7 +65,6 @@ module fc_dig
   // channels
   cycle_t                         sample_cycle_q;
   cycle_t                         stage_cycle_q;
-  shape_cfg_t                     stage_shape_q;
   sample_t        [ Channels-1:0] baseline;
   logic           [ Channels-1:0] record_valid;
   logic           [ Channels-1:0] record_ready;
@@ -123,11 +122,9 @@ module fc_dig
     if (!rst_n) begin
       sample_cycle_q <= '0;
       stage_cycle_q  <= '0;
-      stage_shape_q  <= '0;
     end else begin
       sample_cycle_q <= module_time[TimeW-1:CycleShift];
       stage_cycle_q  <= sample_cycle_q;
-      stage_shape_q  <= cfg.shape;
     end
   end
 
@@ -139,7 +136,7 @@ module fc_dig
         .cycle_i       (stage_cycle_q),
         .enable_i      (cfg.enable),
         .pulse_cfg_i   (cfg.pulse),
-        .shape_cfg_i   (stage_shape_q),
+        .shape_cfg_i   (cfg.shape),
         .chan_cfg_i    (chan_cfg[channel]),
         .baseline_o    (baseline[channel]),
         .record_valid_o(record_valid[channel]),

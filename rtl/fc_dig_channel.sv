@@ -11,7 +11,7 @@ module fc_dig_channel
     input cycle_t     cycle_i,
     input logic       enable_i,
     input pulse_cfg_t pulse_cfg_i,
-    // shape check settings of the sample in the record stage
+    // shape check settings of the sample in the front stage
     input shape_cfg_t shape_cfg_i,
     input chan_cfg_t  chan_cfg_i,
 
@@ -123,6 +123,9 @@ module fc_dig_channel
   logic signed  [          ShapeW-1:0] shape_product;
   logic signed  [          ShapeW-1:0] shape_bound;
   logic                                shape_hit;
+  // A copy of the settings in every channel, because one shared register drove about 570 multiplier
+  // inputs across 64 channels and missed the clock before placement.
+  shape_cfg_t                          shape_q;
 
   // timing signal
   cfd_t                                cfd;
@@ -336,6 +339,7 @@ module fc_dig_channel
       finish_flag_q <= 1'b0;
       finish_reject_q <= 1'b0;
       finish_shift_q <= '0;
+      shape_q <= '0;
     end else begin
       start_q <= start;
       finish_q <= finish;
@@ -344,6 +348,7 @@ module fc_dig_channel
       finish_flag_q <= flag_q || second_start;
       finish_reject_q <= reject_q;
       finish_shift_q <= shift_q;
+      shape_q <= shape_cfg_i;
     end
   end
 
@@ -423,9 +428,9 @@ module fc_dig_channel
 
   // shape check of a pulse completed by expiry, against the settings of its last sample
   assign shape_sum = ShapeW'(energy_q) <<< 4;
-  assign shape_product = $signed({1'b0, shape_cfg_i.ratio}) * ShapeW'(peak_q);
-  assign shape_bound = shape_product + ShapeW'($signed({1'b0, shape_cfg_i.margin, 4'b0}));
-  assign shape_hit = (shape_cfg_i.ratio != '0) && !saturated_q && (shape_sum > shape_bound);
+  assign shape_product = $signed({1'b0, shape_q.ratio}) * ShapeW'(peak_q);
+  assign shape_bound = shape_product + ShapeW'($signed({1'b0, shape_q.margin, 4'b0}));
+  assign shape_hit = (shape_q.ratio != '0) && !saturated_q && (shape_sum > shape_bound);
   assign finish_flag = finish_flag_q || shape_hit;
 
   // record of a finished pulse

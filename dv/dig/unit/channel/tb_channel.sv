@@ -52,7 +52,7 @@ module tb_channel
   chan_count_t  count;
   cycle_t       sample_cycle_q;
   cycle_t       stage_cycle_q;
-  shape_cfg_t   stage_shape_q;
+  shape_cfg_t   shape_cfg;
 
   always_comb begin
     pulse_cfg.cfd_delay = cfd_delay_i;
@@ -68,21 +68,21 @@ module tb_channel
     pulse_cfg.baseline_shift = baseline_shift_i;
     pulse_cfg.rearm_hold = rearm_hold_i;
     pulse_cfg.cfd_arm = cfd_arm_i;
+    shape_cfg.ratio = shape_ratio_i;
+    shape_cfg.margin = shape_margin_i;
     chan_cfg.enable = chan_enable_i;
     chan_cfg.threshold = threshold_i;
     chan_cfg.baseline = baseline_i;
   end
 
-  // module time and shape settings of the sample in the record stage, as fc_dig supplies them
+  // module time of the sample in the record stage, as fc_dig supplies it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sample_cycle_q <= '0;
       stage_cycle_q  <= '0;
-      stage_shape_q  <= '0;
     end else begin
       sample_cycle_q <= time_i[TimeW-1:CycleShift];
       stage_cycle_q  <= sample_cycle_q;
-      stage_shape_q  <= '{ratio: shape_ratio_i, margin: shape_margin_i};
     end
   end
 
@@ -93,7 +93,7 @@ module tb_channel
       .cycle_i       (stage_cycle_q),
       .enable_i      (enable_i),
       .pulse_cfg_i   (pulse_cfg),
-      .shape_cfg_i   (stage_shape_q),
+      .shape_cfg_i   (shape_cfg),
       .chan_cfg_i    (chan_cfg),
       .baseline_o    (baseline_o),
       .record_valid_o(record_valid_o),

@@ -272,7 +272,7 @@ failure of a listed run fails `make test`, as does a failure of any run that is 
   on their tail and 62 to 77 % of noisy pulses are timed more than 1 ns early.
 - With the exact history-loss limit of 448 singles, delayed windows at D = 1 us are lost above
   about 380 M singles/s into the sorter (3e-4 of windows at 380 M/s, 12.6 percent at 425 M/s).
-  At the rated load, about 204 M/s reach the sorter and none is lost. A 1,024-entry ring would
+  At the rated 340 Mcps, 207 to 216 M/s reach the sorter (`rate_340`) and none is lost. A 1,024-entry ring would
   remove it.
 - Rewriting the active table bank during a scan faster than one entry per 10 cycles delays the
   singles and back-pressures the links. Nothing is lost.

@@ -227,11 +227,11 @@ from the samples driven.
 | line and branch coverage of the `fc_dig` RTL, over the `ch8` runs and the unit testbenches | 93.0 % of lines (545 of 586), 99.7 % of branches (289 of 290), 60 of 61 cover points hit, 1 waived, no exclusion | 90 % | `make coverage BLOCK=dig` |
 | formal proofs of the digitizer | 16 runs pass: 10 complete proofs (sort, link, cascade merge across a rise of `ENABLE`, collect tree, divider, record queue) and 6 cover runs, none bounded | | `make formal` |
 | mutants of `fc_dig` | 28 killed, 2 proved equivalent by eqy, none waived, of 30 | at most 2 waived | `make mutants BLOCK=dig` |
-| one channel in synthesis, slow corner | 7,771 cells, 990 um2 | | `make pnr BLOCK=dig PNR_RUNS=dig_channel` (its synthesis step) |
+| one channel in synthesis, slow corner | 7,750 cells, 1,002 um2 | | `make pnr BLOCK=dig PNR_RUNS=dig_channel` (its synthesis step) |
 | 64-channel testbench build, no compiler cache | 914 CPU s with a channel module per channel, 363 CPU s with one channel module | | `dv/dig/tb/build.sh` with `PARAMS=-GChannels=64`, 3 jobs |
 | full-size synthesis, 64 channels, slow corner before placement, on the RTL before the arming level, the tail edge and the cascade fix | 645,239 cells, 84,934 um2, worst setup slack +33.8 ps and hold +67.2 ps at 4 ns; channels 459,506, registers 64,326, collect 49,331, interpolation 29,894, sort 24,690, cascade 11,050, link 5,886, time 281 | no negative slack | `make synth BLOCK=dig` |
-| layout of the channel and the link, WC and BC | `dig_channel`: 8,230 cells, 40 % core, every net routed, no DRC violation, WC +363.2 / +72.2 ps, BC +1680.6 / +30.9 ps; `dig_link`: 6,065 cells, 40 % core, every net routed, no DRC violation, WC +1187.5 / +87.0 ps, BC +1557.9 / +38.8 ps | every module in a clean layout (the other units are missed, see Known issues) | `make pnr BLOCK=dig PNR_RUNS="dig_channel dig_link"` |
-| gate-level runs at 8 channels, same RTL | `smoke` passes on the 167,735-cell netlist flattened to 462,721 primitives, and the netlist leaves reset from X with every control output known (Icarus) | one top-level test passes | `make gls BLOCK=dig`, its Verilator step run again alone after the first run was stopped for memory |
+| layout of the channel and the link, WC and BC | `dig_channel`: 8,278 cells, 40 % core, every net routed, no DRC violation, WC +410.9 / +62.5 ps, BC +1716.9 / +26.6 ps; `dig_link`: 6,065 cells, 40 % core, every net routed, no DRC violation, WC +1187.5 / +87.0 ps, BC +1557.9 / +38.8 ps | every module in a clean layout (the other units are missed, see Known issues) | `make pnr BLOCK=dig PNR_RUNS="dig_channel dig_link"` |
+| gate-level runs at 8 channels | `smoke` passes on the 176,291-cell netlist flattened to 497,280 primitives, and the netlist leaves reset from X with every control output known (Icarus) | one top-level test passes | `make gls BLOCK=dig` |
 
 ## Known issues
 

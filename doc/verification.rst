@@ -226,11 +226,10 @@ own. The system test (``dv/dig/system``) chains two 8-channel digitizers into on
 250 MHz to the 425 MHz clock, and checks that the CDU accepts every single sent and that its
 counters agree. The ordering protocol is model-checked in Murphi (*Digitizer ordering*).
 
-Run on this tree: ``make lint``, ``make elab``, ``make test``, ``make coverage``, ``make formal``
-and ``make mutants`` for the digitizer. The synthesis at 64 channels, the layout of the channel and
-the gate-level runs at 8 channels were made on the RTL before the crossing's arming level, the tail
-edge, the rule-4 window and the cascade's late floor across a rise of ``ENABLE`` were added. The
-Murphi model of the ordering was not run again, because the protocol it models has not changed.
+Run on this tree for the digitizer: ``make lint``, ``make elab``, ``make test``, ``make coverage``,
+``make formal``, ``make mutants``, ``make synth BLOCK=dig``, ``make gls BLOCK=dig`` and the layouts
+of the channel and the link. The Murphi model of the ordering was not run again, because the
+protocol it models has not changed.
 
 Continuous integration
 ----------------------
@@ -327,16 +326,15 @@ the README's results and layout tables name for each.
        1 waived
    * - synthesis of ``fc_dig`` at 64 channels
      - ``make synth BLOCK=dig``
-     - 645,239 cells, worst setup slack +33.8 ps and hold +67.2 ps at the slow corner, on the RTL
-       before the arming level, the tail edge and the cascade fix
-   * - gate-level simulation of ``fc_dig`` at 8 channels, same RTL
+     - 708,127 cells, worst setup slack +124.7 ps and hold +67.2 ps at the slow corner
+   * - gate-level simulation of ``fc_dig`` at 8 channels
      - ``make gls BLOCK=dig``
      - ``smoke`` passes on the whole netlist flattened to Liberty functions (Verilator), and the
        netlist leaves reset from X with every control output known (Icarus)
    * - layout at the WC and BC corners
      - ``make pnr``
-     - ``fc_cdu``: 14 runs clean, covering 19 of its 34 modules. ``fc_dig``: the channel alone
-       (README, section Measured results)
+     - ``fc_cdu``: 14 runs clean, covering 19 of its 34 modules. ``fc_dig``: the channel and the
+       link (README, section Measured results)
 
 The following were not run or did not pass.
 
@@ -350,11 +348,8 @@ The following were not run or did not pass.
      - ``calib2`` ran out of memory in detailed routing, ``csr2`` and ``hist_addr`` did not finish,
        and ``coinc4``, ``lor8``, ``lor_span``, ``hist4`` and ``hist_mem4`` were not run, on a
        machine shared with the other work (README, section Known issues).
-   * - layout of ``fc_dig`` whole and of its units other than the channel
-     - ``fc_dig`` has 167,735 cells at 8 channels, and the unit runs were not made for time.
-   * - synthesis, channel layout and gate-level runs of ``fc_dig`` on this tree's RTL
-     - Not run again after the last changes to the channel, the cascade, the link and the register
-       block.
+   * - layout of ``fc_dig`` whole and of its units other than the channel and the link
+     - ``fc_dig`` has 176,291 cells at 8 channels, and the unit runs were not made for time.
    * - ``make ci`` pinned to two cores
      - Not run on this tree.
 

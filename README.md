@@ -229,7 +229,7 @@ from the samples driven.
 | mutants of `fc_dig` | 28 killed, 2 proved equivalent by eqy, none waived, of 30 | at most 2 waived | `make mutants BLOCK=dig` |
 | one channel in synthesis, slow corner | 7,750 cells, 1,002 um2 | | `make pnr BLOCK=dig PNR_RUNS=dig_channel` (its synthesis step) |
 | 64-channel testbench build, no compiler cache | 914 CPU s with a channel module per channel, 363 CPU s with one channel module | | `dv/dig/tb/build.sh` with `PARAMS=-GChannels=64`, 3 jobs |
-| full-size synthesis, 64 channels, slow corner before placement, on the RTL before the arming level, the tail edge and the cascade fix | 645,239 cells, 84,934 um2, worst setup slack +33.8 ps and hold +67.2 ps at 4 ns; channels 459,506, registers 64,326, collect 49,331, interpolation 29,894, sort 24,690, cascade 11,050, link 5,886, time 281 | no negative slack | `make synth BLOCK=dig` |
+| full-size synthesis, 64 channels, slow corner before placement | 708,127 cells, 93,181 um2, worst setup slack +124.7 ps and hold +67.2 ps at 4 ns; channels 508,250, registers 64,373, collect 61,427, interpolation 30,199, sort 24,869, cascade 12,315, link 6,137, time 281 | no negative slack | `make synth BLOCK=dig` |
 | layout of the channel and the link, WC and BC | `dig_channel`: 8,278 cells, 40 % core, every net routed, no DRC violation, WC +410.9 / +62.5 ps, BC +1716.9 / +26.6 ps; `dig_link`: 6,065 cells, 40 % core, every net routed, no DRC violation, WC +1187.5 / +87.0 ps, BC +1557.9 / +38.8 ps | every module in a clean layout (the other units are missed, see Known issues) | `make pnr BLOCK=dig PNR_RUNS="dig_channel dig_link"` |
 | gate-level runs at 8 channels | `smoke` passes on the 176,291-cell netlist flattened to 497,280 primitives, and the netlist leaves reset from X with every control output known (Icarus) | one top-level test passes | `make gls BLOCK=dig` |
 
@@ -294,16 +294,13 @@ failure of a listed run fails `make test`, as does a failure of any run that is 
 - The Murphi model of the digitizer's ordering leaves out the enable, the time load, bridging
   heartbeats and the 2^14 LSB step limit, because its time cannot go backward. Those rules are
   checked by the ordering unit testbench and the top-level tests only.
-- The digitizer is not laid out whole, and only its channel sits in a clean layout (missed).
-  `fc_dig` has 167,735 cells at its smallest size of 8 channels, against about 40,000 that fit,
-  and the runs of `fc_dig_collect`, `fc_dig_interp`, `fc_dig_sort`, `fc_dig_cascade`,
-  `fc_dig_link`, `fc_dig_time` and the register block were not made, because the layouts of
-  `fc_cdu` held the machine. The synthesis at 64 channels, the channel's layout and the gate-level
-  runs were made on the RTL before the crossing's arming level, the tail edge, the rule-4 window and
-  the cascade's late floor across a rise of `ENABLE` were added, and must be made again. At 64
-  channels the setup slack before placement is only +33.8 ps, and 1,665 ps of the worst path is
-  the unbuffered net from `stage_cycle_q` in `fc_dig` to 374 pins in the channels, which no layout
-  has yet buffered.
+- The digitizer is not laid out whole, and only its channel and link sit in clean layouts
+  (missed). `fc_dig` has 176,291 cells at its smallest size of 8 channels, against about 40,000
+  that fit. The runs of `fc_dig_collect`, `fc_dig_interp`, `fc_dig_sort`, `fc_dig_cascade` and
+  `fc_dig_time` were not made, because these units did not change and the machine ran the layouts,
+  the synthesis and the gate-level runs of the changed ones. At 64 channels the worst path before
+  placement (+124.7 ps) spends 1,741 ps on the unbuffered net from `cfd_delay_q` in the register
+  block to 641 pins in the channels, which no layout has yet buffered.
 - The digitizer's gate-level runs are at 8 channels only.
 - At `HEARTBEAT` 2, a link that is ready only in the cycles in which heartbeats fall due carries
   only heartbeats, and the digitizer's queues overflow (review row DG32). A due heartbeat goes

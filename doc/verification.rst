@@ -228,7 +228,7 @@ counters agree. The ordering protocol is model-checked in Murphi (*Digitizer ord
 
 Run on this tree for the digitizer: ``make lint``, ``make elab``, ``make test``, ``make coverage``,
 ``make formal``, ``make mutants``, ``make synth BLOCK=dig``, ``make gls BLOCK=dig`` and the layouts
-of the channel and the link. The Murphi model of the ordering was not run again, because the
+of the channel, the link and the register block. The Murphi model of the ordering was not run again, because the
 protocol it models has not changed.
 
 Continuous integration
@@ -333,8 +333,8 @@ the README's results and layout tables name for each.
        netlist leaves reset from X with every control output known (Icarus)
    * - layout at the WC and BC corners
      - ``make pnr``
-     - ``fc_cdu``: 14 runs clean, covering 19 of its 34 modules. ``fc_dig``: the channel and the
-       link (README, section Measured results)
+     - ``fc_cdu``: 14 runs clean, covering 19 of its 34 modules. ``fc_dig``: the channel, the link
+       and the register block (README, section Measured results)
 
 The following were not run or did not pass.
 
@@ -348,7 +348,8 @@ The following were not run or did not pass.
      - ``calib2`` ran out of memory in detailed routing, ``csr2`` and ``hist_addr`` did not finish,
        and ``coinc4``, ``lor8``, ``lor_span``, ``hist4`` and ``hist_mem4`` were not run, on a
        machine shared with the other work (README, section Known issues).
-   * - layout of ``fc_dig`` whole and of its units other than the channel and the link
+   * - layout of ``fc_dig`` whole and of its units other than the channel, the link and the
+       register block
      - ``fc_dig`` has 176,291 cells at 8 channels, and the unit runs were not made for time.
    * - ``make ci`` pinned to two cores
      - Not run on this tree.

@@ -230,7 +230,7 @@ from the samples driven.
 | one channel in synthesis, slow corner | 7,750 cells, 1,002 um2 | | `make pnr BLOCK=dig PNR_RUNS=dig_channel` (its synthesis step) |
 | 64-channel testbench build, no compiler cache | 914 CPU s with a channel module per channel, 363 CPU s with one channel module | | `dv/dig/tb/build.sh` with `PARAMS=-GChannels=64`, 3 jobs |
 | full-size synthesis, 64 channels, slow corner before placement | 708,127 cells, 93,181 um2, worst setup slack +124.7 ps and hold +67.2 ps at 4 ns; channels 508,250, registers 64,373, collect 61,427, interpolation 30,199, sort 24,869, cascade 12,315, link 6,137, time 281 | no negative slack | `make synth BLOCK=dig` |
-| layout of the channel and the link, WC and BC | `dig_channel`: 8,278 cells, 40 % core, every net routed, no DRC violation, WC +410.9 / +62.5 ps, BC +1716.9 / +26.6 ps; `dig_link`: 6,065 cells, 40 % core, every net routed, no DRC violation, WC +1187.5 / +87.0 ps, BC +1557.9 / +38.8 ps | every module in a clean layout (the other units are missed, see Known issues) | `make pnr BLOCK=dig PNR_RUNS="dig_channel dig_link"` |
+| layout of the channel, the link and the register block, WC and BC | `dig_channel`: 8,278 cells, 40 % core, every net routed, no DRC violation, WC +410.9 / +62.5 ps, BC +1716.9 / +26.6 ps; `dig_link`: 6,065 cells, 40 % core, every net routed, no DRC violation, WC +1187.5 / +87.0 ps, BC +1557.9 / +38.8 ps; `dig_csr8` (`fc_dig_csr` at 8 channels with its counters, interrupts and RAM wrappers): 33,457 cells, 40 % core, every net routed, no DRC violation, WC +1260.2 / +74.2 ps, BC +1449.4 / +34.2 ps | every module in a clean layout (the other units are missed, see Known issues) | `make pnr BLOCK=dig PNR_RUNS="dig_channel dig_link dig_csr8"` |
 | gate-level runs at 8 channels | `smoke` passes on the 176,291-cell netlist flattened to 497,280 primitives, and the netlist leaves reset from X with every control output known (Icarus) | one top-level test passes | `make gls BLOCK=dig` |
 
 ## Known issues
@@ -294,8 +294,8 @@ failure of a listed run fails `make test`, as does a failure of any run that is 
 - The Murphi model of the digitizer's ordering leaves out the enable, the time load, bridging
   heartbeats and the 2^14 LSB step limit, because its time cannot go backward. Those rules are
   checked by the ordering unit testbench and the top-level tests only.
-- The digitizer is not laid out whole, and only its channel and link sit in clean layouts
-  (missed). `fc_dig` has 176,291 cells at its smallest size of 8 channels, against about 40,000
+- The digitizer is not laid out whole, and only its channel, link and register block sit in clean
+  layouts (missed). `fc_dig` has 176,291 cells at its smallest size of 8 channels, against about 40,000
   that fit. The runs of `fc_dig_collect`, `fc_dig_interp`, `fc_dig_sort`, `fc_dig_cascade` and
   `fc_dig_time` were not made, because these units did not change and the machine ran the layouts,
   the synthesis and the gate-level runs of the changed ones. At 64 channels the worst path before

@@ -105,7 +105,7 @@ four unit layouts made on the release 1.0 RTL of those units, as the layout tabl
 | line and branch coverage of the `fc_cdu` RTL | 96.7 % of lines, 97.6 % of branches; 109 of 109 cover points hit with the unit testbenches' points merged, none waived | 90 % | `make coverage` |
 | formal proofs | 23 of 23 pass: 16 complete proofs, 1 bounded at 24 cycles, 6 cover runs | | `make formal` |
 | mutants of `fc_cdu` | 29 killed, 3 proved equivalent, none waived, of 32 | at most 2 waived | `make mutants` |
-| CI run, both blocks, clean clone, empty HOME and compiler cache, 8 cores | 24 min 13 s; 10,113 CPU seconds (missed): tests 4,406, mutants 4,243, formal 1,260, lint and elab 178; every test passes but the known failures, every mutant killed or proved equivalent, three proofs past the former 600 s limit | 9,000 CPU s | `.ci/run` (`make ci`) |
+| CI run, both blocks, clean clone, empty HOME and compiler cache, 8 cores | 16 min 27 s; 6,876 CPU seconds: tests 2,934, mutants 2,890, formal 911, lint and elab 123, coverage reports 14; every test passes but the known failures, every mutant killed or proved equivalent, every proof complete; one layout run of 3 threads shared the machine for the first 15 minutes | 9,000 CPU s | `.ci/run` (`make ci`) |
 | CI run pinned to 2 cores | not measured on this tree | under 120 min | `taskset -c 0,1 make ci JOBS=2` |
 
 Full-size synthesis divides by unit as follows (`make synth`): ingress 169,099 (31 %), sorter
@@ -314,13 +314,9 @@ failure of a listed run fails `make test`, as does a failure of any run that is 
   `HEARTBEAT` 12, against the 29 that `cascade_enable_running` allows, and `CASCADE_SKEW` plus 16
   cycles with a silent one. Upstream singles below the local beats sent before the write are dropped
   as late (review rows DG35 to DG37). Refusing such a write would remove these cases.
-- `make ci` takes 10,113 CPU seconds for both blocks, against 9,000 (missed). From a clean clone
-  with an empty HOME and compiler cache on 8 cores, with nothing else of note running, it took 24
-  min 13 s: tests 4,406, mutants 4,243, formal 1,260, lint and elab 178, coverage reports 19. That
-  run's formal stage had three proofs stop at the 600 s wall-clock limit beside the other lanes,
-  which is now 1,200 s, and the histogram lines cover run now uses bitwuzla. The eqy proofs of
-  mutant rows 10 and 17 take about 650 CPU seconds, because eqy proves each of their partitions in
-  a Yosys process of its own. A 2-core run was not made, so its time is not known.
+- A run of `make ci` pinned to two cores has not been made, so its time on a 2-core machine is not
+  known. The eqy proofs of mutant rows 10 and 17 take about 650 CPU seconds, because eqy proves
+  each of their partitions in a Yosys process of its own.
 - Rows 2 and 33 of the digitizer's mutant table are the same mutant (`push = 1'b0` to `1'b1` in
   `fc_dig_cascade`), because row 33 was drawn by its recorded line number after row 2's line had
   moved. Both are killed.

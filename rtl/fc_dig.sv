@@ -251,8 +251,8 @@ module fc_dig
 
   assign floor_hold = offset_changed || settle_q != '0;
 
-  // A heartbeat loaded as a write activates the cascade input would be presented in the first cycle
-  // of the new input with a floor that leaves out the upstream side, so the link takes none then.
+  // A heartbeat loaded in the cycle of a write that activates the cascade input would be presented
+  // in the input's first cycle with a floor that leaves out the upstream side, so none is loaded.
   always_comb begin
     link_floor = merged_floor;
     if (floor_hold || cascade_rising) begin

@@ -105,7 +105,7 @@ four unit layouts made on the release 1.0 RTL of those units, as the layout tabl
 | line and branch coverage of the `fc_cdu` RTL | 96.7 % of lines, 97.6 % of branches; 109 of 109 cover points hit with the unit testbenches' points merged, none waived | 90 % | `make coverage` |
 | formal proofs | 23 of 23 pass: 16 complete proofs, 1 bounded at 24 cycles, 6 cover runs | | `make formal` |
 | mutants of `fc_cdu` | 29 killed, 3 proved equivalent, none waived, of 32 | at most 2 waived | `make mutants` |
-| CI run, both blocks, clean clone, empty HOME and compiler cache, 8 cores | 16 min 27 s; 6,876 CPU seconds: tests 2,934, mutants 2,890, formal 911, lint and elab 123, coverage reports 14; every test passes but the known failures, every mutant killed or proved equivalent, every proof complete; one layout run of 3 threads shared the machine for the first 15 minutes | 9,000 CPU s | `.ci/run` (`make ci`) |
+| CI run, both blocks, clean clone, empty HOME and compiler cache, 8 cores | 16 min 36 s; 7,487 CPU seconds: tests 3,404, mutants 2,989, formal 931, lint and elab 143, coverage reports 16; every test passes but the known failures, every mutant killed or proved equivalent, every proof complete; nothing else ran on the machine | 9,000 CPU s | `.ci/run` (`make ci`) |
 | CI run pinned to 2 cores | not measured on this tree | under 120 min | `taskset -c 0,1 make ci JOBS=2` |
 
 Full-size synthesis divides by unit as follows (`make synth`): ingress 169,099 (31 %), sorter
